@@ -1,0 +1,992 @@
+======================================
+Coot-MXE Interface Specification
+======================================
+
+1 Design
+========
+
+Coot-MXE is a matrix engine with a DIM x DIM output-stationary array and its
+own command sequencer. Software writes 32-byte command descriptors into a
+64-entry ring in the scratchpad and rings a doorbell over a 32-bit
+AXI4-Lite slave. The engine reads each descriptor, validates it, and runs it
+as a loop of DIM x DIM output tiles. Operands come from two 256-bit
+scratchpad read ports, and results leave through one 256-bit write port with
+byte strobes. Every command ends with exactly one status entry in a status
+table, an advance of the ring head, and optionally an interrupt.
+
+The engine runs INT8 x INT8, INT8 x INT4 and FP8 E4M3 x E4M3 matrix
+multiplication (GEMM) and implicit-GEMM convolution (CONV). Products are
+accumulated exactly, so results never depend on tiling or the order of the
+reduction. Each output element then passes through a per-channel bias, a
+16-bit scale, a rounding right shift, optional clamp bounds and a saturating
+conversion to INT8, E4M3, BF16 or FP32.
+
+DIM is 32 in the product configuration and 8 in the layout configuration.
+The ports, registers, descriptor and memory layouts are identical for both.
+DIM changes only throughput, the ``CONFIG`` register and the ``in_place``
+rule of section 6.4.
+
+2 Ports
+=======
+
+2.1 Port list
+-------------
+
+The ports of ``cmx_top`` are listed in the following table. The payloads are
+packed structs defined in ``cmx_pkg`` and passed as type parameters.
+
+.. list-table:: Ports
+   :header-rows: 1
+   :widths: 22 10 14 54
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``
+     - in
+     - logic
+     - Clock, 400 MHz target
+   * - ``rst_n``
+     - in
+     - logic
+     - Active-low asynchronous reset
+   * - ``axil_req``
+     - in
+     - ``cmx_axil_req_t``
+     - AXI4-Lite AW, W, AR channels and B, R ready (12-bit address,
+       32-bit data)
+   * - ``axil_rsp``
+     - out
+     - ``cmx_axil_rsp_t``
+     - AXI4-Lite AW, W, AR ready and B, R channels
+   * - ``irq``
+     - out
+     - logic
+     - Level interrupt, ``|(INT_STATUS & INT_ENABLE)``
+   * - ``rd_a_req_valid``, ``rd_a_req_ready``, ``rd_a_req``
+     - out, in, out
+     - ``cmx_rd_req_t``
+     - Read port A request (descriptors and operand A)
+   * - ``rd_a_rsp_valid``, ``rd_a_rsp``
+     - in
+     - ``cmx_rd_rsp_t``
+     - Read port A response (256-bit data, error bit)
+   * - ``rd_b_req_valid``, ``rd_b_req_ready``, ``rd_b_req``
+     - out, in, out
+     - ``cmx_rd_req_t``
+     - Read port B request (operand B and parameter table)
+   * - ``rd_b_rsp_valid``, ``rd_b_rsp``
+     - in
+     - ``cmx_rd_rsp_t``
+     - Read port B response
+   * - ``wr_req_valid``, ``wr_req_ready``, ``wr_req``
+     - out, in, out
+     - ``cmx_wr_req_t``
+     - Write port (16-bit beat address, 32 byte strobes, 256-bit data)
+
+The single parameter of ``cmx_top`` that a user sets is ``Dim`` (8, 16 or
+32).
+
+2.2 Scratchpad ports
+--------------------
+
+A scratchpad beat is 32 bytes. Every scratchpad address on the ports and in
+descriptors is a beat address, 16 bits wide for the 2 MiB scratchpad. Byte y
+of beat b is bits ``[8y+7:8y]`` of the data word. Multi-byte values are
+little-endian.
+
+A read request is a valid/ready handshake carrying ``addr``. Once valid is
+raised it stays high, with the same address, until ready is seen. Responses
+return in request order, exactly one per accepted request, no earlier than
+the cycle after acceptance, with 256 bits of ``data`` and an ``err`` bit.
+Responses have no ready: the engine always has room for them. The engine
+never has more than 32 requests open on one port. A response with ``err``
+set has undefined data.
+
+A write request is a valid/ready handshake carrying ``addr``, ``strb`` and
+``data``. It stays presented, unchanged, until accepted. A write is complete
+when it is accepted. There is no write response. Strobe bit y enables byte y.
+The engine never presents a write with an all-zero strobe.
+
+2.3 AXI4-Lite slave
+-------------------
+
+The slave follows AXI4-Lite with these properties. A write is taken when
+AW and W are both valid: ``aw_ready`` and ``w_ready`` rise together for one
+cycle, and the B response follows one or more cycles later. ``w_strb`` is
+ignored and every write writes the whole word. A read is taken on the AR
+handshake and R follows one or more cycles later. The slave holds at most
+one write and one read in progress, and takes no new request on a channel
+until its response has been accepted. ``aw_prot`` and ``ar_prot`` are
+ignored. An access to an address not in the register map reads zero, writes
+nothing and answers ``SLVERR`` (``2'b10``). Every other access answers
+``OKAY``.
+
+A read and a write taken in the same cycle are both performed. The read
+returns the value before the write.
+
+2.4 Reset
+---------
+
+The engine has one clock domain. ``rst_n`` is asserted asynchronously and
+released through a two-stage synchronizer, so the engine leaves reset on the
+second rising edge of ``clk`` after ``rst_n`` rises. While reset is asserted
+and until it is released internally, ``aw_ready``, ``w_ready`` and
+``ar_ready`` are low, no B or R response is valid and no read or write
+request is presented. A transfer presented in the first cycle after release
+is accepted normally.
+
+Reset returns every control state to idle and every register of section 8 to
+its reset value. The contents of the status table are undefined after reset.
+A command running at reset is lost and writes no status. Any read or write
+request presented at reset is withdrawn. The scratchpad port logic is reset
+with the engine, so a response to a request issued before the reset is never
+delivered after it.
+
+3 Memory layouts
+================
+
+3.1 Operands and results
+------------------------
+
+Byte addresses below are ``32 x beat + offset``. The layouts are listed in
+the following table.
+
+.. list-table:: Memory layouts
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Array
+     - Location of element
+   * - A (GEMM)
+     - A(m, k) at byte ``32 (a_base + m a_stride) + k``. Row-major M x K,
+       every row starting on a beat.
+   * - A (CONV)
+     - Input pixel (y, x), channel c at byte
+       ``32 (a_base + (y W + x) a_stride) + c``. NHWC, one image, each pixel
+       starting on a beat with a pixel stride of ``a_stride`` beats.
+   * - B (8-bit)
+     - B(k, n) at byte ``32 (b_base + k b_stride) + n``.
+   * - B (INT4)
+     - B(k, n) in the byte ``32 (b_base + k b_stride) + floor(n / 2)``, in
+       the low nibble for even n and the high nibble for odd n.
+   * - C
+     - C(m, n) at byte ``32 (c_base + m c_stride) + n out_bytes``, where
+       ``out_bytes`` is 1 for INT8 and E4M3, 2 for BF16 and 4 for FP32.
+   * - P
+     - Record of output channel n at byte ``32 p_base + 8 n``.
+
+For CONV the rows of B are ordered (kh, kw, c) with c fastest, so that B row
+``k = (kh KW + kw) C + c``.
+
+A parameter record holds the fields in the following table.
+
+.. list-table:: Parameter record
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0 to 3
+     - ``bias``
+     - Signed 32-bit bias, in accumulator LSB units
+   * - 4 to 5
+     - ``scale``
+     - Signed 16-bit scale
+   * - 6
+     - ``shift``
+     - Right shift in bits ``[5:0]``. Bits ``[7:6]`` are ignored.
+   * - 7
+     - reserved
+     - Ignored
+
+3.2 Command ring
+----------------
+
+The ring holds 64 descriptors, one per beat, at ``RING_BASE + slot``. The
+ring base is 64-beat aligned, so the ring never crosses the end of the
+scratchpad.
+
+4 Descriptor
+============
+
+4.1 Layout
+----------
+
+A descriptor is one beat of eight 32-bit words, word w in bytes 4w to 4w+3.
+The fields are listed in the following table. Fields marked GEMM or CONV are
+reserved for the other opcode.
+
+.. list-table:: Descriptor fields
+   :header-rows: 1
+   :widths: 8 12 18 10 52
+
+   * - Word
+     - Bits
+     - Field
+     - Opcode
+     - Meaning
+   * - 0
+     - 3:0
+     - ``opcode``
+     - both
+     - 1 GEMM, 2 CONV
+   * - 0
+     - 5:4
+     - ``in_fmt``
+     - both
+     - 0 INT8 x INT8, 1 INT8 x INT4 (B is INT4), 2 E4M3 x E4M3
+   * - 0
+     - 7:6
+     - ``out_fmt``
+     - both
+     - 0 INT8, 1 E4M3, 2 BF16, 3 FP32
+   * - 0
+     - 8
+     - ``nan_policy``
+     - both
+     - 0 propagate, 1 zero (section 7.3)
+   * - 0
+     - 9
+     - ``in_place``
+     - both
+     - Permits the one overlap of section 6.4
+   * - 0
+     - 10
+     - ``irq_en``
+     - both
+     - Set ``CMD_DONE`` at retirement
+   * - 0
+     - 11
+     - ``clamp_lo_en``
+     - both
+     - Apply ``clamp_lo``
+   * - 0
+     - 12
+     - ``clamp_hi_en``
+     - both
+     - Apply ``clamp_hi``
+   * - 0
+     - 27:16
+     - ``c_stride``
+     - both
+     - C row stride in beats
+   * - 1
+     - 12:0
+     - ``m``
+     - both
+     - GEMM rows of A and C. CONV output pixels.
+   * - 1
+     - 15:13
+     - ``conv_stride``
+     - CONV
+     - Convolution stride, 1 to 4
+   * - 1
+     - 28:16
+     - ``n``
+     - both
+     - Columns of B and C (output channels)
+   * - 1
+     - 31:29
+     - ``dilation``
+     - CONV
+     - Kernel dilation, 1 to 4
+   * - 2
+     - 16:0
+     - ``k``
+     - GEMM
+     - Reduction length
+   * - 2
+     - 12:0
+     - ``ch``
+     - CONV
+     - Input channels C
+   * - 2
+     - 28:16
+     - ``ow``
+     - CONV
+     - Output width in pixels
+   * - 3
+     - 12:0
+     - ``height``
+     - CONV
+     - Input height H
+   * - 3
+     - 15:13
+     - ``pad_top``
+     - CONV
+     - Top padding, 0 to 7
+   * - 3
+     - 28:16
+     - ``width``
+     - CONV
+     - Input width W
+   * - 3
+     - 31:29
+     - ``pad_left``
+     - CONV
+     - Left padding, 0 to 7
+   * - 4
+     - 15:0
+     - ``a_base``
+     - both
+     - A beat address
+   * - 4
+     - 31:16
+     - ``b_base``
+     - both
+     - B beat address
+   * - 5
+     - 15:0
+     - ``c_base``
+     - both
+     - C beat address
+   * - 5
+     - 31:16
+     - ``p_base``
+     - both
+     - Parameter table beat address
+   * - 6
+     - 11:0
+     - ``a_stride``
+     - both
+     - GEMM A row stride. CONV pixel stride. In beats.
+   * - 6
+     - 14:12
+     - ``kh``
+     - CONV
+     - Kernel height, 1 to 7
+   * - 6
+     - 27:16
+     - ``b_stride``
+     - both
+     - B row stride in beats
+   * - 6
+     - 30:28
+     - ``kw``
+     - CONV
+     - Kernel width, 1 to 7
+   * - 7
+     - 15:0
+     - ``clamp_lo``
+     - both
+     - Signed lower bound
+   * - 7
+     - 31:16
+     - ``clamp_hi``
+     - both
+     - Signed upper bound
+
+Every bit not assigned to a field of the descriptor's opcode is reserved and
+must be zero. The reserved masks are listed in the following table (word 7
+first).
+
+.. list-table:: Reserved masks
+   :header-rows: 1
+
+   * - Opcode
+     - Words 7 to 0
+   * - GEMM
+     - ``00000000 F000F000 00000000 00000000 FFFFFFFF FFFE0000 E000E000 F000E000``
+   * - CONV
+     - ``00000000 80008000 00000000 00000000 00000000 E000E000 00000000 F000E000``
+
+5 Command execution
+===================
+
+5.1 GEMM
+--------
+
+A GEMM computes, for every m < M and n < N,
+``C(m, n) = post(acc(m, n), n)`` with
+``acc(m, n) = sum over k < K of A(m, k) x B(k, n)``, where ``post`` is the
+output stage of section 7. Bytes of C outside the elements m < M, n < N are
+never written.
+
+5.2 CONV
+--------
+
+A CONV is the GEMM whose A row m is the receptive field of output pixel m.
+With ``oh = floor(m / OW)`` and ``ow = m mod OW``, element k of row m (with
+``k = (kh KW + kw) C + c``) is the input pixel
+``y = oh conv_stride - pad_top + kh dilation``,
+``x = ow conv_stride - pad_left + kw dilation``, channel c, and is zero when
+y or x lies outside ``[0, H)`` or ``[0, W)``. K is ``KH x KW x C``. Such
+zeros are never read from the scratchpad.
+
+5.3 Tile order
+--------------
+
+A command runs as a loop over DIM x DIM output tiles, n tiles outer and m
+tiles inner. Tile (m0, n0) covers rows m0 to m0 + DIM - 1 and columns n0 to
+n0 + DIM - 1, and each tile is computed over its full K.
+
+5.4 Write rules
+---------------
+
+Each valid output row of a tile is written as one or more beats. A row of
+``DIM x out_bytes`` bytes takes ``max(1, DIM x out_bytes / 32)`` beats. When
+a row is shorter than a beat it is placed at byte offset
+``(n0 x out_bytes) mod 32`` of its beat. Strobes cover exactly the bytes of
+elements m < M and n < N. Rows within a tile may be written in any order,
+and each byte of C is written at most once per command. Every write lies in the C
+region of section 6.3. Tiles complete in loop order.
+
+6 Validation
+============
+
+6.1 Order and timing
+--------------------
+
+Every descriptor is validated before any operand, parameter or result
+access. A descriptor that fails retires at once with the first failing code
+in the order of the following table, and with no scratchpad access beyond
+its own descriptor read.
+
+.. list-table:: Validation codes in precedence order
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Name
+     - Condition
+   * - 0x10
+     - ``BAD_OPCODE``
+     - ``opcode`` is not 1 or 2
+   * - 0x11
+     - ``BAD_FORMAT``
+     - ``in_fmt`` is 3
+   * - 0x12
+     - ``BAD_RESERVED``
+     - A reserved bit of section 4 is set
+   * - 0x13
+     - ``BAD_DIM``
+     - A dimension of section 6.2 is zero or above its limit
+   * - 0x14
+     - ``BAD_REGION``
+     - A region of section 6.3 ends past the scratchpad, or a stride is
+       below its row length
+   * - 0x15
+     - ``BAD_OVERLAP``
+     - The C region overlaps another region (section 6.4)
+
+6.2 Dimensions
+--------------
+
+The limits are listed in the following table. Each field must lie in its
+range.
+
+.. list-table:: Dimension limits
+   :header-rows: 1
+
+   * - Opcode
+     - Field
+     - Range
+   * - both
+     - ``m``, ``n``
+     - 1 to 4,096
+   * - GEMM
+     - ``k``
+     - 1 to 65,536
+   * - CONV
+     - ``height``, ``width``, ``ow``, ``ch``
+     - 1 to 4,096
+   * - CONV
+     - ``kh``, ``kw``
+     - 1 to 7
+   * - CONV
+     - ``conv_stride``, ``dilation``
+     - 1 to 4
+   * - CONV
+     - derived ``K = kh x kw x ch``
+     - at most 65,536
+
+``pad_top`` and ``pad_left`` take any value 0 to 7.
+
+6.3 Regions
+-----------
+
+A region is the beat interval ``[base, end)`` with
+``end = base + (rows - 1) x stride + row_beats``, computed exactly. Its rows
+and row lengths are listed in the following table, where ``bits`` is 8 for
+8-bit B and 4 for INT4 B.
+
+.. list-table:: Regions
+   :header-rows: 1
+
+   * - Region
+     - base
+     - rows
+     - stride
+     - row_beats
+   * - A (GEMM)
+     - ``a_base``
+     - M
+     - ``a_stride``
+     - ``ceil(K / 32)``
+   * - A (CONV)
+     - ``a_base``
+     - H x W
+     - ``a_stride``
+     - ``ceil(C / 32)``
+   * - B
+     - ``b_base``
+     - K
+     - ``b_stride``
+     - ``ceil(N x bits / 256)``
+   * - C
+     - ``c_base``
+     - M
+     - ``c_stride``
+     - ``ceil(N x out_bytes / 32)``
+   * - P
+     - ``p_base``
+     - 1
+     - 0
+     - ``ceil(N / 4)``
+
+``BAD_REGION`` is reported when any region has ``end`` above 65,536, when
+``c_stride`` is below the C row length, or for CONV when ``a_stride`` is
+below ``ceil(C / 32)``. A and B strides may be anything else, including zero.
+
+6.4 Overlap
+-----------
+
+The ring occupies ``[RING_BASE, RING_BASE + 64)``. ``BAD_OVERLAP`` is
+reported when the C region intersects the B region, the P region or the
+ring, and when it intersects the A region unless all of these hold: the
+opcode is GEMM, ``in_place`` is set, N is at most DIM, ``c_base`` equals
+``a_base`` and ``c_stride`` equals ``a_stride``. In that case every tile
+writes only rows of A that no later tile reads, so the result equals the
+result from the original A. The ``in_place`` bit has no other effect.
+
+7 Numerics
+==========
+
+7.1 Inputs and products
+-----------------------
+
+INT8 elements are signed 8-bit. INT4 elements are signed 4-bit. E4M3
+elements have a sign, a 4-bit exponent e with bias 7 and a 3-bit mantissa
+f: the value is ``(-1)^s 2^(e-7) (1 + f/8)`` for e > 0 and
+``(-1)^s 2^-6 (f/8)`` for e = 0. ``S.1111.111`` (0x7F and 0xFF) is NaN. There
+are no infinities.
+
+The accumulator is an exact signed integer. For integer inputs its LSB is 1.
+For E4M3 inputs its LSB is 2^-18, so every E4M3 product is an exact integer
+multiple of the LSB. The accumulator has 54 bits and never overflows.
+
+7.2 Output stage
+----------------
+
+Each output element goes through the steps in the following table, in order,
+with the record of its output channel n. All steps are exact except where
+the table says round.
+
+.. list-table:: Output stage
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Step
+     - INT8 output
+     - E4M3, BF16, FP32 output
+   * - Bias
+     - ``S = acc + bias``
+     - same
+   * - Scale
+     - ``P = S x scale``
+     - same
+   * - Shift
+     - ``R = P / 2^shift``, rounded to the nearest integer, ties to even
+     - ``V = P / 2^shift``, exact
+   * - Clamp
+     - ``R = max(R, clamp_lo)`` if ``clamp_lo_en``, then
+       ``R = min(R, clamp_hi)`` if ``clamp_hi_en``
+     - the same bounds applied to V
+   * - Convert
+     - saturate to [-128, 127]
+     - ``x = V x LSB`` rounded once to the nearest value of the format,
+       ties to even, with unbounded exponent, then limited to the largest
+       finite magnitude
+   * - NaN
+     - output 0
+     - output the quiet NaN of the format
+
+For float outputs, LSB is 2^-18 for E4M3 inputs and 1 otherwise. Subnormal
+results of the output format are produced at their own precision. A result
+that rounds to zero keeps the sign of x, and an exact zero is +0. The largest
+finite values are 448 for E4M3, ``0x7F7F`` for BF16 and ``0x7F7FFFFF`` for
+FP32. The quiet NaNs are 0x7F, 0x7FC0 and 0x7FC00000. Overflow of the
+integer steps is found from guard bits, following Gustafsson, *Cosine
+Modulated Filter Banks*, section 3.2.3: all bits above the target width must
+equal the sign bit.
+
+A saturation is counted for each element of the command's valid rows and
+columns whose converted value was limited: an INT8 result outside
+[-128, 127], or a float result whose rounded magnitude exceeds the largest
+finite value. A NaN output is never counted as a saturation.
+
+7.3 NaN handling and the input screen
+-------------------------------------
+
+With E4M3 inputs, every element read from A or B is screened as it enters.
+Under the propagate policy a NaN operand makes every accumulator it
+contributes to NaN. Under the zero policy a NaN operand is replaced by +0 and
+the command's ``NAN_ZEROED`` flag is set. The screen counts NaN and
+subnormal elements. An element is counted each time it is read: an A element
+once per n tile, a B element once per m tile. Elements outside the valid
+rows, columns and reduction length, padding, and data of a beat with a read
+error count as zeros. The screen does nothing for integer inputs.
+
+8 Registers
+===========
+
+8.1 Map
+-------
+
+The registers are listed in the following table. Offsets are in bytes.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 12 18 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x434D5801
+     - Block identifier
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - see 8.2
+     - Build configuration
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - ``ENABLE`` (bit 0), ``ABORT`` (bit 1, write-only, reads 0)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x4
+     - ``BUSY`` (bit 0), ``ABORTING`` (bit 1), ``IDLE`` (bit 2)
+   * - 0x010
+     - ``RING_BASE``
+     - RW
+     - 0
+     - Ring beat address, bits ``[15:6]``. Bits ``[5:0]`` read as zero.
+   * - 0x014
+     - ``RING_HEAD``
+     - RW
+     - 0
+     - Consumer index, bits ``[6:0]``
+   * - 0x018
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - Producer index, bits ``[6:0]``
+   * - 0x020
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - ``CMD_DONE`` (0), ``CMD_ERROR`` (1), ``ABORT_DONE`` (2),
+       ``DOORBELL_ERROR`` (3)
+   * - 0x024
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Enable per cause, bits ``[3:0]``
+   * - 0x040
+     - ``CNT_COMMANDS``
+     - RO
+     - 0
+     - Retired commands
+   * - 0x044
+     - ``CNT_ERRORS``
+     - RO
+     - 0
+     - Retired commands whose code is not ``OK``
+   * - 0x048
+     - ``CNT_NANS``
+     - RO
+     - 0
+     - Sum of the per-command NaN counts
+   * - 0x04C
+     - ``CNT_SUBNORMALS``
+     - RO
+     - 0
+     - Sum of the per-command subnormal counts
+   * - 0x050
+     - ``CNT_SATURATIONS``
+     - RO
+     - 0
+     - Sum of the per-command saturation counts
+   * - 0x054
+     - ``CNT_SUPPRESSED``
+     - RO
+     - 0
+     - Sum of the suppressed tiles
+   * - 0x058
+     - ``CNT_BUSY_CYCLES``
+     - RO
+     - 0
+     - Cycles with ``STATUS.BUSY`` set
+   * - 0x05C
+     - ``CNT_WAVEFRONTS``
+     - RO
+     - 0
+     - Wavefronts launched into the array
+   * - 0x800 to 0xBFF
+     - status table
+     - RO
+     - undefined
+     - 64 entries of four words (section 9.2)
+
+Unlisted bits read as zero and ignore writes. Every counter is 32 bits and
+saturates at 0xFFFFFFFF instead of wrapping.
+
+8.2 CONFIG
+----------
+
+``CONFIG`` holds DIM in bits ``[7:0]``, the ring size (64) in bits
+``[15:8]``, the open-read limit per port (32) in bits ``[23:16]`` and the
+accumulator width (54) in bits ``[31:24]``.
+
+8.3 STATUS
+----------
+
+``BUSY`` is set from the cycle a command is accepted until the cycle it
+retires. ``ABORTING`` is set from the cycle an abort is taken until
+``ABORT_DONE`` is set. ``IDLE`` is set when ``BUSY`` and ``ABORTING`` are
+clear and no descriptor read or validation is in progress.
+
+9 Command flow
+==============
+
+9.1 Ring, doorbells and acceptance
+----------------------------------
+
+``RING_HEAD`` and ``RING_TAIL`` are 7-bit indices whose low six bits are the
+slot and whose bit 6 is a wrap bit. The ring holds
+``(RING_TAIL - RING_HEAD) mod 128`` commands, at most 64. ``RING_HEAD`` is
+the slot of the oldest command not yet retired. The writes that software can
+make are listed in the following table, with their effect. A write that is
+ignored sets ``DOORBELL_ERROR``.
+
+.. list-table:: Doorbell and ring writes
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Register
+     - Taken when
+     - Otherwise
+   * - ``RING_TAIL``
+     - ``(new - head) mod 128`` is at least ``(tail - head) mod 128`` and at
+       most 64
+     - ignored (overflow or backwards move)
+   * - ``RING_HEAD``
+     - ``ENABLE`` is clear, ``STATUS.IDLE`` is set, and
+       ``(new - head) mod 128`` is at most ``(tail - head) mod 128``
+     - ignored
+   * - ``RING_BASE``
+     - ``ENABLE`` is clear and ``STATUS.IDLE`` is set
+     - ignored
+
+The checks use the register values before the write. Software moves an
+empty ring to another slot by writing the tail and then the head. Software
+may change a descriptor in a slot from head to tail, or ``RING_BASE``, only
+while ``ENABLE`` is clear and ``STATUS.IDLE`` is set.
+
+When ``ENABLE`` is set, the ring is not empty and the engine is idle, the
+engine reads the head descriptor on port A. On an idle engine the read is
+presented in the cycle after the doorbell or ``ENABLE`` write is taken. A
+command is accepted, and will retire exactly once, in the cycle its
+descriptor read is presented on an idle engine. While a command runs, the
+engine reads and validates the next slot (head + 1) as soon as the tail
+covers it. That prefetched descriptor is accepted when the running command
+retires with ``ENABLE`` set. It is discarded, including a read or a
+validation still in progress, on abort, on a ``RING_HEAD`` write, on reset
+and when the running command retires with ``ENABLE`` clear. After a discard
+the head slot is read again once ``ENABLE`` is set. Commands never overlap
+in the data path.
+
+9.2 Retirement and the status table
+-----------------------------------
+
+A command retires after its last write is accepted, or at once for a
+validation failure or a descriptor read error. At retirement the engine
+writes the status entry at the command's slot, then advances ``RING_HEAD``
+by one, adds the command's counts to the counters and sets the interrupt
+causes. The head advances at least one cycle after the entry is written, so
+software that reads the new head and then the entry sees the new entry.
+The entry is listed in the following table.
+
+.. list-table:: Status entry (offset 0x800 + 16 x slot)
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - Status code (section 9.3)
+   * - 0
+     - 15:8
+     - Flags: ``NAN_ZEROED`` (8), ``NAN_OUT`` (9), ``SATURATED`` (10),
+       ``SUPPRESSED`` (11)
+   * - 0
+     - 31:16
+     - Suppressed tiles, saturating at 0xFFFF
+   * - 1
+     - 31:0
+     - NaN count, saturating
+   * - 2
+     - 31:0
+     - Subnormal count, saturating
+   * - 3
+     - 31:0
+     - Saturation count, saturating
+
+``NAN_OUT`` is set when a NaN reached a valid output element.
+``SATURATED`` and ``SUPPRESSED`` are set when their counts are not zero. A
+command that fails validation, has a descriptor read error or is aborted
+before its data path started reports zero counts.
+
+``CMD_DONE`` is set when a command retires with ``irq_en`` set (taken as
+clear for ``DESC_READ_ERROR``). ``CMD_ERROR`` is set when a command retires
+with a code other than ``OK``.
+
+9.3 Status codes
+----------------
+
+The status codes are listed in the following table. The validation codes
+are those of section 6.1.
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x00
+     - ``OK``
+     - Completed, every tile written
+   * - 0x01
+     - ``READ_ERROR``
+     - Completed with some tiles suppressed (count in the entry)
+   * - 0x02
+     - ``DESC_READ_ERROR``
+     - The descriptor read returned an error
+   * - 0x03
+     - ``ABORTED``
+     - Aborted after acceptance
+   * - 0x10 to 0x15
+     - validation
+     - Section 6.1
+
+10 Faults
+=========
+
+10.1 Read errors
+----------------
+
+A read response with ``err`` set is handled by its purpose. A descriptor
+read error retires the command as ``DESC_READ_ERROR``. An operand beat with
+an error has its data replaced by zeros and poisons its tile. A parameter
+beat with an error poisons every tile of its n column. A poisoned tile
+writes nothing and counts one suppressed tile. The command continues with
+the next tile and retires as ``READ_ERROR``. The engine then continues with
+the next command.
+
+10.2 Abort
+----------
+
+A ``CTRL`` write with ``ABORT`` set takes the abort in the cycle the write is
+taken, whatever the state. In that cycle ``ENABLE`` is cleared, whatever bit
+0 of the write says, ``STATUS.ABORTING`` is set and no command is accepted
+from then on. The engine presents no new read or write request from that
+cycle. A request already presented stays presented until it is accepted.
+Responses are taken and discarded. When no request is presented, no read is
+open on either port and validation is empty, all per-command state returns
+to its reset state, the running command (if one was accepted) retires as
+``ABORTED``, and ``ABORT_DONE`` is set in the same cycle as that head
+advance. An abort with no command accepted writes no status and still sets
+``ABORT_DONE``. A command that retires in the cycle the abort is taken keeps
+its own status.
+
+From the abort until ``ABORT_DONE`` is set, a write of ``ENABLE = 1`` is
+ignored, including in the write that sets ``ABORT``. Software sets
+``ENABLE`` again after ``ABORT_DONE``. No read or write is presented from
+``ABORT_DONE`` until ``ENABLE`` is set. A second ``ABORT`` while
+``ABORTING`` is set has no effect. Commands left in the ring stay there, and
+the head points at the first of them.
+
+When the scratchpad accepts every presented request within 8 cycles and
+answers every read within 32 cycles, ``ABORT_DONE`` is set within 300
+cycles of the abort.
+
+11 Outcomes of coincident requests
+==================================
+
+The outcomes where two requests meet on one register, resource or cycle are
+listed in the following table.
+
+.. list-table:: Coincident requests
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Hardware sets an ``INT_STATUS`` bit in the cycle software clears it
+     - The bit is set
+   * - ``ABORT`` and ``ENABLE`` set in one write
+     - Abort taken, ``ENABLE`` clear
+   * - Abort taken in the cycle a command retires
+     - That command keeps its status. The prefetched descriptor is not
+       accepted and the abort writes no status.
+   * - ``RING_TAIL`` write in the cycle a command retires
+     - The check uses the head before the retirement, and both take effect
+   * - ``CTRL`` write clearing ``ENABLE`` in the cycle a command retires
+     - The prefetched descriptor is discarded
+   * - Read of a status entry in the cycle it is written
+     - Returns the old entry
+   * - Register read and write taken in the same cycle
+     - The read returns the value before the write
+   * - Result write to a beat that an operand read also addresses
+     - Only in the ``in_place`` case of section 6.4, where the result is
+       defined. Validation rejects every other case.
+
+12 Performance
+==============
+
+MAC utilization is the number of multiply-accumulates a command needs,
+``M x N x K``, summed over the commands, divided by ``DIM^2`` times the
+cycles from the first doorbell write to the acceptance of the last write.
+Each read port delivers at most one beat per cycle, and a fully used array
+needs one beat per cycle on each port. The targets are listed in the
+following table.
+
+.. list-table:: Targets
+   :header-rows: 1
+
+   * - Target
+     - Condition
+   * - MAC utilization at least 90%
+     - Back-to-back INT8 GEMMs, M = N = 256, K = 1,024, INT8 output, DIM 32,
+       stall-free scratchpad
+   * - MAC utilization at least 70%
+     - The same with 20% random request stalls on both read ports
+   * - Malformed descriptor retired within 16 cycles
+     - From the cycle it reaches the ring head (the previous command
+       retiring, or the doorbell write taken on an empty ring) to its
+       status entry. For an empty ring the descriptor read must be
+       accepted at once and answered within 4 cycles.
+   * - ``ABORT_DONE`` within 300 cycles
+     - Section 10.2

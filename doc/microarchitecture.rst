@@ -1,0 +1,240 @@
+=====================================
+Coot-MXE Microarchitecture
+=====================================
+
+1 Structure
+===========
+
+Coot-MXE is a DIM x DIM output-stationary array fed by two operand streams
+and drained into a post-processing pipeline and a result writer. DIM is set by
+the ``Dim`` parameter of ``cmx_top`` (32 for the product, 8 for the layout
+configuration). Every module below the top takes the configuration struct
+``cmx_cfg_t`` as its ``Cfg`` parameter and the port payload structs as type
+parameters. The units and their modules are listed in the following table.
+
+.. list-table:: Units
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Job
+   * - Sequencer
+     - ``cmx_csr``, ``cmx_seq``, ``cmx_desc_check``
+     - Registers, ring fetch, validation, tile loop, completion, status
+       table, interrupt, abort
+   * - Operand address generators
+     - ``cmx_agen_a``, ``cmx_agen_b``
+     - Beat addresses, zero rows, parameter fetch
+   * - Operand staging
+     - ``cmx_stage_a``, ``cmx_stage_b``, ``cmx_feed``
+     - Response tracking, INT4 unpack, transpose buffer, B FIFO, wavefront
+       launch, skew lines
+   * - Input screen
+     - ``cmx_screen``
+     - E4M3 NaN and subnormal classification, NaN policy, counts
+   * - PE array
+     - ``cmx_pe``, ``cmx_pe_array``
+     - Multiply, align, accumulate, shadow capture and drain
+   * - Post-processing
+     - ``cmx_post``, ``cmx_post_lane``
+     - Parameter sets, bias, scale and shift, clamp, conversion, saturation
+       counts
+   * - Result writer
+     - ``cmx_writer``
+     - Row packing, byte strobes, poisoned-tile suppression, tile completion
+   * - Common
+     - ``cmx_pkg``, ``cmx_fifo``, ``cmx_ram_1r1w``, ``cmx_reset_sync``,
+       ``cmx_rd_mux``
+     - Types, FIFOs, RAM and synchronizer wrappers, port sharing
+
+The data path is shown below.
+
+::
+
+  AXI4-Lite -> cmx_csr <-> cmx_seq --tokens--> cmx_agen_a --> cmx_rd_mux --> read port A
+                               |  \                             (descriptor reads share it)
+                               |   +---------> cmx_agen_b --> cmx_rd_mux --> read port B
+                               |
+                               |   rsp A -> cmx_stage_a (mask, screen, transpose) --+
+                               |   rsp B -> cmx_stage_b (slice, unpack, screen) ----+-> cmx_feed
+                               |                                                         |
+                               +--tokens--> cmx_post <-- drain -- cmx_pe_array <--------+
+                                              |
+                                              +--> cmx_writer --> write port
+
+2 Command broadcast
+===================
+
+``cmx_seq`` holds the running command's descriptor on ``cmd``. The signals
+it sends to every unit are listed in the following table.
+
+.. list-table:: Broadcast signals
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``cmd``
+     - Descriptor of the running command. It is stable from two cycles
+       before the first tile token of the command is visible at any token
+       FIFO output until the command retires.
+   * - ``cmd_start``
+     - One-cycle pulse when a command is accepted for execution. Per-command
+       counters (screen counts, saturations, suppressed tiles) clear on it.
+   * - ``flush``
+     - One-cycle pulse at the end of an abort. Every per-command structure
+       returns to its reset state: FIFOs, counters, credits, slots, valid
+       bits, sticky flags and parameter sets.
+   * - ``halt``
+     - Level, high from the cycle an abort is taken until the flush. The
+       address generators and the writer present no new request while it
+       is high. A request already presented stays presented, unchanged,
+       until it is accepted.
+
+Every unit asserts, in the cycle of ``cmd_start``, that its FIFOs are empty
+and its credits are full.
+
+3 Tile tokens
+=============
+
+The tile loop runs n tiles outer and m tiles inner. For each tile it pushes
+one ``cmx_tile_t`` into each of three FIFOs (A, B and output), and only in a
+cycle when all three have room. The fields are listed in the following table.
+
+.. list-table:: Tile token
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``m0``, ``n0``
+     - Tile origin (multiples of DIM)
+   * - ``rows``, ``cols``
+     - Valid rows ``min(DIM, M - m0)`` and columns ``min(DIM, N - n0)``
+   * - ``pset``
+     - Parameter set of the tile's column, the n-tile index modulo 2
+   * - ``first_col``, ``last_col``
+     - First and last tile (m) of its n column
+   * - ``last_cmd``
+     - Last tile of the command
+
+4 Read ports
+============
+
+``cmx_rd_mux`` shares one scratchpad read port among ``NumReq`` requesters
+with fixed priority (index 0 highest). Port A has the descriptor reads at
+index 0 and ``cmx_agen_a`` at index 1. Port B has ``cmx_agen_b`` alone. The
+mux counts a read from the cycle it accepts it from a requester until its
+response returns, and accepts no read while ``MaxOutstanding`` are counted.
+It keeps the requester index of each open read and raises ``rsp_valid[i]``
+with the response for requester i. ``rsp`` carries the response payload.
+``idle`` is high when no request is held and no read is open.
+
+A requester accepted by the mux can rely on its response arriving after at
+least one cycle. A request held in the mux stays presented to the port,
+unchanged, until the port accepts it.
+
+5 Operand A
+===========
+
+``cmx_agen_a`` turns each A token into chunks of 32 k values. Chunk c of a
+GEMM tile covers k in [32c, 32c + 31] and its valid width is
+``min(32, K - 32c)``. For each chunk it emits DIM entries, rows 0 to DIM-1 in
+order, all with the same slot, width and flags. Row i reads
+``A + (m0 + i) x strideA + c``. A row at or past M is a zero entry and issues
+no read.
+
+A read entry is pushed into ``cmx_stage_a`` (``ent_valid``) in the cycle its
+request is accepted by the mux. A zero entry is pushed in any cycle. At most
+one entry is pushed per cycle and ``cmx_stage_a`` always accepts it. The
+chunks use slots 0, 1, 2, 0 and so on, and a chunk starts only while
+``cmx_agen_a`` holds a slot credit. It has three after reset and flush, and
+gets one back for each ``slot_free`` pulse.
+
+``cmx_stage_a`` pairs each response with the oldest open read entry. The
+response data is masked to the entry width (bytes at or past the width are
+zero), replaced by zeros if its error bit is set (which poisons the chunk),
+and passed through ``cmx_screen``. The row is then written into its slot.
+A zero entry marks its row as written with zeros. A slot is ready when all
+DIM rows are written. The head slot presents its columns 0 to width-1 in
+order on the ``col_*`` stream. ``col_data[i]`` is byte k of row i.
+``col_first`` marks column 0 of a first chunk, ``col_last`` the last column
+of a last chunk, and ``col_poison`` is set on every column of a poisoned
+chunk. After its last column is taken the slot is free and ``slot_free``
+pulses once.
+
+6 Operand B and parameters
+==========================
+
+``cmx_agen_b`` handles each B token in two steps. On a first-of-column token
+it waits for a free parameter set, then issues ``ceil(cols / 4)`` parameter
+reads at ``P + n0 / 4 + i`` (entry ``param = 1``, ``pset``, ``pbeat = i``).
+It holds two set credits after reset and flush and gets one back for each
+``pset_free`` pulse. It then issues K row reads at
+``B + k x strideB + n0 / 32`` (``n0 / 64`` for INT4 B). Each row read needs
+a B FIFO credit. It holds ``b_fifo_depth`` credits after reset and flush and
+gets one back for each ``credit_ret`` pulse. Every B entry is a read and is
+pushed into ``cmx_stage_b`` in the cycle the mux accepts the request. The
+entry's ``lane`` is the element offset of column n0 in the beat (``n0 mod
+32`` for 8-bit B, ``n0 mod 64`` for INT4 B), and ``cols`` is the token's.
+
+``cmx_stage_b`` pairs each response with the oldest entry. A parameter beat
+goes to ``cmx_post`` on ``pw`` (``pw_valid`` has no ready). A row beat has
+elements ``lane`` to ``lane + DIM - 1`` selected (INT4 nibbles are sign
+extended to 8 bits), elements at or past ``cols`` zeroed, its data zeroed
+and ``row_err`` set on a read error, is screened, and is pushed into the B
+FIFO. ``row_valid`` is high while the FIFO is not empty, a handshake pops
+it, and every pop pulses ``credit_ret``.
+
+7 Feed
+======
+
+``cmx_feed`` launches one wavefront in a cycle when ``a_col_valid`` and
+``b_row_valid`` are both high and, if the A column is the last of its tile,
+it holds the drain credit. A launch pops one A column and one B row. The
+drain credit is one after reset and flush, is taken by the launch of a last
+column, and comes back with a ``drain_free`` pulse. The launch decision is
+registered before it fans out. Row i of A and its flags pass through a delay
+line of i stages and column j of B through a delay line of j stages, so the
+array sees ``wf_a[i]`` and ``wf_flags[i]`` i cycles and ``wf_b[j]`` j cycles
+after row 0 and column 0. ``wf_flags.poison`` is the OR of ``a_col_poison``
+and ``b_row_err`` over the tile and is meaningful with ``last``.
+``wf_launch`` pulses once per launched wavefront.
+
+8 PE array
+==========
+
+PE(i, j) receives A and its flags from the left and B from above, and passes
+both on through a register. A wavefront thus reaches PE(i, j) i + j cycles
+after it enters row 0 and column 0. Each PE has three stages: multiply,
+align and accumulate. The mode (``cmd.in_fmt``) is registered per row before
+it fans out. ``first`` loads the accumulator with the product and ``last``
+copies the final sum and the NaN sticky bit into the shadow register. Once
+PE(DIM-1, DIM-1) has captured, the shadow registers of each column shift
+down one row per cycle into ``dr_acc``, the bottom row (DIM-1) first, with
+``dr_row`` giving the row index and ``dr_last`` marking row 0. ``dr_poison``
+is the tile's poison flag. ``drain_free`` pulses once the last row has been
+taken.
+
+9 Post-processing and writer
+============================
+
+``cmx_post`` pairs drained tiles with output tokens in order. It writes
+parameter beats into set ``pw.pset`` (beat b holds channels 4b to 4b+3 of
+the set), and clears a set's poison bit when its beat 0 is written and sets
+it on any beat with ``err``. Each drained row is processed through DIM lanes
+with the parameters of set ``tok.pset``. The output row carries the row
+index, the last-row mark, the token and the poison flag (drain poison OR set
+poison). ``out_data[j]`` holds the converted element in its low bits.
+``pset_free`` pulses when the last row of a last-of-column tile has left the
+last stage that reads the set. ``sat_count`` counts saturated elements in
+valid rows and columns of the current command.
+
+``cmx_writer`` writes the valid rows of each tile that is not poisoned. A
+row of ``DIM x out_bytes`` bytes starts at byte ``n0 x out_bytes`` of C row
+``m0 + r``. It takes ``max(1, DIM x out_bytes / 32)`` beats, the first at
+``C + (m0 + r) x strideC + floor(n0 x out_bytes / 32)``. Strobes cover the
+bytes of valid columns, shifted to ``(n0 x out_bytes) mod 32`` when a row is
+shorter than a beat. ``tile_done`` pulses once per tile, after the tile's
+last write is accepted or, for a suppressed tile, when its last row arrives.
+``tile_done_last`` marks the command's last tile. ``suppressed_count``
+counts poisoned tiles of the current command. ``idle`` is high when no write
+is presented.
