@@ -123,7 +123,9 @@ ignored. An access to an address not in the register map reads zero, writes
 nothing and answers ``SLVERR`` (``2'b10``). Every other access answers
 ``OKAY``.
 
-A read and a write taken in the same cycle are both performed. The read
+A write takes effect at the clock edge that ends its AW and W handshake,
+and a read samples its register at the edge that ends its AR handshake. A
+read and a write taken in the same cycle are both performed, and the read
 returns the value before the write.
 
 2.4 Reset
@@ -426,7 +428,8 @@ n0 + DIM - 1, and each tile is computed over its full K.
 ---------------
 
 Each valid output row of a tile is written as one or more beats. A row of
-``DIM x out_bytes`` bytes takes ``max(1, DIM x out_bytes / 32)`` beats. When
+``DIM x out_bytes`` bytes takes at most ``max(1, DIM x out_bytes / 32)``
+beats, and a beat that would hold no valid element is not written. When
 a row is shorter than a beat it is placed at byte offset
 ``(n0 x out_bytes) mod 32`` of its beat. Strobes cover exactly the bytes of
 elements m < M and n < N. Rows within a tile may be written in any order,
@@ -623,7 +626,7 @@ Modulated Filter Banks*, section 3.2.3: all bits above the target width must
 equal the sign bit.
 
 A saturation is counted for each element of the command's valid rows and
-columns whose converted value was limited: an INT8 result outside
+columns, outside suppressed tiles, whose converted value was limited: an INT8 result outside
 [-128, 127], or a float result whose rounded magnitude exceeds the largest
 finite value. A NaN output is never counted as a saturation.
 
@@ -854,13 +857,15 @@ The entry is listed in the following table.
      - 31:0
      - Saturation count, saturating
 
-``NAN_OUT`` is set when a NaN reached a valid output element.
+``NAN_OUT`` is set when a NaN reached a valid output element of a tile
+that was not suppressed, whatever the output format.
 ``SATURATED`` and ``SUPPRESSED`` are set when their counts are not zero. A
 command that fails validation, has a descriptor read error or is aborted
 before its data path started reports zero counts.
 
-``CMD_DONE`` is set when a command retires with ``irq_en`` set (taken as
-clear for ``DESC_READ_ERROR``). ``CMD_ERROR`` is set when a command retires
+``CMD_DONE`` is set when a command retires with ``irq_en`` set. The bit is
+taken as clear for ``DESC_READ_ERROR`` and for a command aborted before its
+data path started, because its descriptor may not have been read. ``CMD_ERROR`` is set when a command retires
 with a code other than ``OK``.
 
 9.3 Status codes

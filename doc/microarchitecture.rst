@@ -126,7 +126,8 @@ mux counts a read from the cycle it accepts it from a requester until its
 response returns, and accepts no read while ``MaxOutstanding`` are counted.
 It keeps the requester index of each open read and raises ``rsp_valid[i]``
 with the response for requester i. ``rsp`` carries the response payload.
-``idle`` is high when no request is held and no read is open.
+``idle`` is high when no request is held, no read is open and no response is
+waiting in the output register.
 
 A requester accepted by the mux can rely on its response arriving after at
 least one cycle. A request held in the mux stays presented to the port,
@@ -149,7 +150,9 @@ chunks use slots 0, 1, 2, 0 and so on, and a chunk starts only while
 ``cmx_agen_a`` holds a slot credit. It has three after reset and flush, and
 gets one back for each ``slot_free`` pulse.
 
-``cmx_stage_a`` pairs each response with the oldest open read entry. The
+``cmx_stage_a`` pairs each response with the oldest open read entry. Each
+staging tracker holds ``rd_outstanding + 1`` entries, because the mux stops
+counting a read one cycle before its response reaches the stage. The
 response data is masked to the entry width (bytes at or past the width are
 zero), replaced by zeros if its error bit is set (which poisons the chunk),
 and passed through ``cmx_screen``. The row is then written into its slot.
@@ -214,6 +217,12 @@ down one row per cycle into ``dr_acc``, the bottom row (DIM-1) first, with
 is the tile's poison flag. ``drain_free`` pulses once the last row has been
 taken.
 
+The PE control state clears one cycle after ``flush``, and the array
+presents no drain row from the cycle after ``flush``, so no wavefront may
+arrive in the cycle after ``flush``. When ``dr_nan[j]`` is set, ``dr_acc[j]``
+has no meaning. The first row is presented two cycles after PE(DIM-1, DIM-1)
+captures, and rows then follow at one per cycle while ``dr_ready`` is high.
+
 9 Post-processing and writer
 ============================
 
@@ -230,7 +239,8 @@ valid rows and columns of the current command.
 
 ``cmx_writer`` writes the valid rows of each tile that is not poisoned. A
 row of ``DIM x out_bytes`` bytes starts at byte ``n0 x out_bytes`` of C row
-``m0 + r``. It takes ``max(1, DIM x out_bytes / 32)`` beats, the first at
+``m0 + r``. It takes at most ``max(1, DIM x out_bytes / 32)`` beats, and a
+beat that would hold no valid column is not written. The first is at
 ``C + (m0 + r) x strideC + floor(n0 x out_bytes / 32)``. Strobes cover the
 bytes of valid columns, shifted to ``(n0 x out_bytes) mod 32`` when a row is
 shorter than a beat. ``tile_done`` pulses once per tile, after the tile's

@@ -1,0 +1,86 @@
+# ============================================================================
+# Makefile : Coot-MXE build, lint, test and implementation targets
+# ============================================================================
+SHELL      := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD      ?= build
+RTL_F      := rtl/cmx.f
+RTL_SRC    := $(shell cat $(RTL_F))
+TOP        := cmx_top
+LINT_DIMS  := 32 8
+JOBS       ?= $(shell nproc)
+
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+
+.PHONY: all lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr clean help
+
+all: lint elab test
+
+help:
+	@echo "lint      Verilator -Wall and slang on the DIM 32 and DIM 8 builds"
+	@echo "elab      Yosys elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "test      unit, model and top-level tests (DIM 8 and a DIM 32 subset)"
+	@echo "test-util utilization targets at DIM 32"
+	@echo "mutants   deliberate one-line faults from dv/mutants.tsv against their tests"
+	@echo "synth     synthesis and timing of DIM 32 and DIM 8 on ASAP7 (outside CI)"
+	@echo "pnr       place and route of DIM 8 on ASAP7 (outside CI)"
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for dim in $(LINT_DIMS); do \
+	  echo "verilator lint Dim=$$dim"; \
+	  $(VERILATOR) --lint-only -Wall --top-module $(TOP) -GDim=$$dim rtl/lint.vlt $(RTL_SRC) || exit 1; \
+	done
+
+lint-slang:
+	@for dim in $(LINT_DIMS); do \
+	  echo "slang lint Dim=$$dim"; \
+	  $(SLANG) -q --top $(TOP) -G Dim=$$dim $(RTL_SRC) || exit 1; \
+	done
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for dim in $(LINT_DIMS); do \
+	  echo "yosys elab Dim=$$dim"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab_dim$$dim.log -p \
+	    "read_slang --top $(TOP) -G Dim=$$dim --ignore-assertions $(RTL_SRC); \
+	     hierarchy -check -top $(TOP); proc; opt_clean; \
+	     check -assert -nolatches" || { tail -n 30 $(BUILD)/elab/elab_dim$$dim.log; exit 1; }; \
+	done
+	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+-include dv/tests.mk
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+mutants:
+	scripts/mutants_run.sh dv/mutants.tsv $(BUILD)/mutants
+
+mutants-draw:
+	scripts/mutants_draw.sh dv/mutants.tsv
+
+# ----------------------------------------------------------------------------
+# Implementation (outside CI)
+# ----------------------------------------------------------------------------
+synth:
+	scripts/flow.sh synth $(BUILD)/syn
+
+pnr:
+	scripts/flow.sh pnr $(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

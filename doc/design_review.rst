@@ -1,0 +1,149 @@
+==================================
+Coot-MXE Design Review Findings
+==================================
+
+1 Findings
+==========
+
+The architecture was worked through by reviewers who had no part in it,
+with concrete cases for ordinary operation, for limits, errors and mode
+changes, and for the budgets. Each finding below was shown with a failing
+case. The table gives the case, its severity, the fix now in the design and
+the test or run that covers it.
+
+.. list-table:: Findings of the first review
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - In-place results depended on read timing. With M = N = K = 64 and
+       C = A at equal strides, tile (0, 0) overwrote rows of A that tile
+       (0, 32) still had to read.
+     - high
+     - ``in_place`` permits only a GEMM with N at most DIM, equal bases and
+       equal strides. Any other overlap is ``BAD_OVERLAP``.
+     - ``inplace_ok``, ``inplace_reject``
+   * - 2
+     - Two transpose slots left a read round trip idle at every chunk, so
+       only 32 of every 37 cycles were MACs (86.5%) with a 4-cycle read.
+     - high
+     - Three flop slots, one refilled while two are consumed. B FIFO of 32
+       rows.
+     - ``make test-util``
+   * - 3
+     - A parameter set was freed when the drain ended, while rows still in
+       the post-processing pipeline read it (M = 8, K = 64, N = 1024, FP32
+       output).
+     - high
+     - The set is freed when the last row of the last-of-column tile leaves
+       the last stage that reads it.
+     - ``gemm_wide_n``
+   * - 4
+     - At DIM 8 every n tile of a row wrote bytes 0 to 7 of beat 0.
+     - medium
+     - The writer places a short row at byte ``(n0 x out_bytes) mod 32``
+       with shifted strobes.
+     - The top-level suite at DIM 8
+   * - 5
+     - The edge column fetched DIM/4 parameter beats and read past the
+       table, wrapping at the scratchpad end. Padded rows were counted as
+       saturations.
+     - medium
+     - Fetch ``ceil(valid_cols / 4)`` beats. Count saturations only for
+       valid rows and columns.
+     - ``param_at_end``, ``k1_m33_sat``
+   * - 6
+     - A malformed descriptor behind a running command, read with a 4-cycle
+       stall, reported at 17 cycles.
+     - medium
+     - The next slot is prefetched and checked while a command runs. A cold
+       descriptor is read in the cycle after the doorbell, and its bound is
+       stated for an unstalled read.
+     - ``bad_desc_cold``, ``bad_desc_warm``
+   * - 7
+     - Region ends taken as ``base + rows x stride`` undercounted: M = 1,
+       K = 65,536, A = 65,280 passed and wrapped to beat 0. A CONV pixel
+       stride below ``ceil(C/32)`` was not checked.
+     - medium
+     - ``end = base + (rows - 1) x stride + row_beats`` in at least 40
+       bits, and the pixel stride is checked.
+     - ``region_ends``
+   * - 8
+     - Abort left the drain credit, token FIFOs, transpose slots, B FIFO and
+       parameter sets with stale contents, so the next command hung or used
+       them.
+     - high
+     - One flush pulse after the last response returns all per-command
+       state to reset. Acceptance asserts empty FIFOs and full credits.
+     - ``abort_drain``
+   * - 9
+     - Around acceptance, a late validation verdict retired a second status,
+       ENABLE stayed set after an abort with no command, and a request
+       presented but not accepted was answered after ``ABORT_DONE``.
+     - high
+     - Abort is a sequencer state with one retire path. Verdicts during the
+       abort are dropped, and ``ABORT_DONE`` waits for presented requests,
+       open reads and validation.
+     - ``abort_sweep``
+   * - 10
+     - ``RING_HEAD`` writes were not checked, so head = 0x40 on an empty
+       ring ran 64 stale descriptors.
+     - medium
+     - A head write is taken only while disabled and idle and only if it
+       moves forward and not past the tail.
+     - ``doorbells``
+   * - 11
+     - A 32-bit per-command NaN count wrapped to zero with stride-0 all-NaN
+       operands.
+     - low
+     - Every counter saturates.
+     - Not built yet (FP8 input screen)
+
+The reviewers also recomputed budgets that hold: the 54-bit accumulator,
+the descriptor size (188 bits for GEMM and 241 for CONV), the abort time,
+the PE stages at 2.5 ns, the 32-bit counters and the B FIFO round trip.
+
+2 Findings of the second review
+===============================
+
+A second reading of the plan found the cases below. Each held for the plan
+and is settled in the specification.
+
+.. list-table:: Findings of the second review
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 12
+     - A descriptor prefetched before a pause survived it. After the running
+       command retired with ENABLE clear, software rewrote the slot and set
+       ENABLE, and the stale copy could run.
+     - high
+     - The prefetched descriptor, including a read or a validation in
+       flight, is discarded when a command retires with ENABLE clear, and
+       the head is read again after ENABLE is set.
+     - ``pause_rewrite``
+   * - 13
+     - The abort flush could fire while a stalled request was still
+       presented, so its late response met an empty tracker and a full
+       credit.
+     - high
+     - No new request is presented on any port from the abort, and the
+       flush waits until every presented request has been accepted and
+       every read has returned.
+     - ``abort_stalled``
+   * - 14
+     - Setting ENABLE during an abort had no defined effect.
+     - medium
+     - ENABLE stays clear and writes of 1 are ignored until ``ABORT_DONE``,
+       including in the write that sets ``ABORT``.
+     - ``abort_enable``

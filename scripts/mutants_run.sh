@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# ============================================================================
+# mutants_run.sh : run each mutant of the table against its test
+# ============================================================================
+# Usage: mutants_run.sh TABLE OUTDIR [ID...]
+# A mutant is killed only when its test fails in simulation (a check or the
+# cycle watchdog). A build failure or a wall-clock time-out is not a kill.
+set -uo pipefail
+
+table=${1:?table}
+out=${2:?outdir}
+shift 2
+jobs=${MUTANT_JOBS:-$(nproc)}
+limit=${MUTANT_TIMEOUT:-900}
+root=$(pwd)
+
+mkdir -p "$out"
+ids=("$@")
+if [ ${#ids[@]} -eq 0 ]; then
+  mapfile -t ids < <(grep -v '^#' "$table" | cut -f1)
+fi
+
+run_one() {
+  local id=$1 tree="$out/m$1" result
+  rm -rf "$tree"
+  mkdir -p "$tree"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/scripts" "$root/Makefile" "$tree/"
+  if ! test_name=$(python3 "$root/scripts/mutants_apply.py" apply "$root/$table" "$id" "$tree"); then
+    echo -e "$id\tgone"
+    return
+  fi
+  if ! make -C "$tree" BUILD=build mutant-build TEST="$test_name" > "$tree/build.log" 2>&1; then
+    echo -e "$id\tno-build\t$test_name"
+    return
+  fi
+  timeout "$limit" make -C "$tree" BUILD=build mutant-run TEST="$test_name" > "$tree/run.log" 2>&1
+  result=$?
+  case $result in
+    0)   echo -e "$id\tsurvived\t$test_name" ;;
+    124) echo -e "$id\ttimeout\t$test_name" ;;
+    *)   echo -e "$id\tkilled\t$test_name"
+         rm -rf "$tree/build" ;;
+  esac
+}
+export -f run_one
+export out root table limit
+
+printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort -n | tee "$out/results.tsv"
+
+waived=$(grep -v '^#' "$table" | awk -F'\t' '$7 ~ /^waived/ {print $1}')
+bad=0
+while IFS=$'\t' read -r id state _; do
+  case $state in
+    killed) ;;
+    *) if ! grep -qx "$id" <<< "$waived"; then bad=$((bad + 1)); fi ;;
+  esac
+done < "$out/results.tsv"
+
+killed=$(grep -c $'\tkilled' "$out/results.tsv" || true)
+total=$(wc -l < "$out/results.tsv")
+echo "mutants: $killed of $total killed, $bad not killed and not waived"
+[ "$bad" -eq 0 ]
