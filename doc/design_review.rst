@@ -137,9 +137,10 @@ and is settled in the specification.
        presented, so its late response met an empty tracker and a full
        credit.
      - high
-     - No new request is presented on any port from the abort, and the
-       flush waits until every presented request has been accepted and
-       every read has returned.
+     - No new request is started on any port from the abort. Reads already
+       queued in the port mux (at most two per port) are still presented,
+       and the flush waits until every presented request has been accepted
+       and every read has returned.
      - ``abort_stalled``
    * - 14
      - Setting ENABLE during an abort had no defined effect.

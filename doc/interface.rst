@@ -114,7 +114,8 @@ The engine never presents a write with an all-zero strobe.
 
 The slave follows AXI4-Lite with these properties. A write is taken when
 AW and W are both valid: ``aw_ready`` and ``w_ready`` rise together for one
-cycle, and the B response follows one or more cycles later. ``w_strb`` is
+cycle, in the cycle after both valids are first seen, and the B response
+follows one or more cycles later. ``w_strb`` is
 ignored and every write writes the whole word. A read is taken on the AR
 handshake and R follows one or more cycles later. The slave holds at most
 one write and one read in progress, and takes no new request on a channel
@@ -123,10 +124,12 @@ ignored. An access to an address not in the register map reads zero, writes
 nothing and answers ``SLVERR`` (``2'b10``). Every other access answers
 ``OKAY``.
 
-A write takes effect at the clock edge that ends its AW and W handshake,
-and a read samples its register at the edge that ends its AR handshake. A
-read and a write taken in the same cycle are both performed, and the read
-returns the value before the write.
+A write takes effect at the clock edge at which ``aw_ready`` and ``w_ready``
+rise, one edge before its handshake completes. A read samples its register
+at the edge at which ``ar_ready`` rises. A read and a write whose readies
+rise together are both performed, and the read returns the value before
+the write. A read of ``RING_HEAD`` always returns the value of the last head
+write taken before it.
 
 2.4 Reset
 ---------
@@ -616,7 +619,9 @@ the table says round.
      - output 0
      - output the quiet NaN of the format
 
-For float outputs, LSB is 2^-18 for E4M3 inputs and 1 otherwise. Subnormal
+Every step before the conversion works in accumulator LSB units, so for
+E4M3 inputs the bias, the clamp bounds and an INT8 result count units of
+2^-18. For float outputs, LSB is 2^-18 for E4M3 inputs and 1 otherwise. Subnormal
 results of the output format are produced at their own precision. A result
 that rounds to zero keeps the sign of x, and an exact zero is +0. The largest
 finite values are 448 for E4M3, ``0x7F7F`` for BF16 and ``0x7F7FFFFF`` for
@@ -808,9 +813,10 @@ while ``ENABLE`` is clear and ``STATUS.IDLE`` is set.
 
 When ``ENABLE`` is set, the ring is not empty and the engine is idle, the
 engine reads the head descriptor on port A. On an idle engine the read is
-presented in the cycle after the doorbell or ``ENABLE`` write is taken. A
-command is accepted, and will retire exactly once, in the cycle its
-descriptor read is presented on an idle engine. While a command runs, the
+presented on the port two cycles after the doorbell or ``ENABLE`` write
+takes effect. A command is accepted, and will retire exactly once, in the
+cycle its descriptor read is requested on an idle engine, which is the
+cycle ``STATUS.BUSY`` rises. While a command runs, the
 engine reads and validates the next slot (head + 1) as soon as the tail
 covers it. That prefetched descriptor is accepted when the running command
 retires with ``ENABLE`` set. It is discarded, including a read or a
@@ -865,7 +871,8 @@ before its data path started reports zero counts.
 
 ``CMD_DONE`` is set when a command retires with ``irq_en`` set. The bit is
 taken as clear for ``DESC_READ_ERROR`` and for a command aborted before its
-data path started, because its descriptor may not have been read. ``CMD_ERROR`` is set when a command retires
+descriptor passed validation, because the descriptor may not have been
+read. ``CMD_ERROR`` is set when a command retires
 with a code other than ``OK``.
 
 9.3 Status codes
@@ -910,6 +917,33 @@ writes nothing and counts one suppressed tile. The command continues with
 the next tile and retires as ``READ_ERROR``. The engine then continues with
 the next command.
 
+The beats that a tile reads, and so the errors that poison it, are listed
+in the following table. An element that is not read (a row past M, a column
+past N, CONV padding) has no beat.
+
+.. list-table:: Beats read by tile (m0, n0)
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operand
+     - Beats
+   * - A (GEMM)
+     - ``a_base + m a_stride + c`` for every row m of the tile below M and
+       every chunk ``c < ceil(K / 32)``
+   * - A (CONV)
+     - ``a_base + (y W + x) a_stride + g`` for every row of the tile below M,
+       every (kh, kw) whose input pixel (y, x) lies in the image, and every
+       channel group ``g < ceil(C / 32)``
+   * - B
+     - ``b_base + k b_stride + floor(n0 / 32)`` for every ``k < K``
+       (``floor(n0 / 64)`` for INT4 B)
+   * - P
+     - ``p_base + n0 / 4 + i`` for ``i < ceil(cols / 4)``, read once for
+       the first tile of each n column and used by every tile of it
+
+At DIM below 32 one B beat holds several n tiles, so an error on it poisons
+each of them.
+
 10.2 Abort
 ----------
 
@@ -917,8 +951,10 @@ A ``CTRL`` write with ``ABORT`` set takes the abort in the cycle the write is
 taken, whatever the state. In that cycle ``ENABLE`` is cleared, whatever bit
 0 of the write says, ``STATUS.ABORTING`` is set and no command is accepted
 from then on. The engine presents no new read or write request from that
-cycle. A request already presented stays presented until it is accepted.
-Responses are taken and discarded. When no request is presented, no read is
+cycle, except reads that it had already queued for a port before the abort
+(at most two per port), which are still presented. A request already
+presented stays presented until it is accepted. Responses are taken and
+discarded. When no request is presented, no read is
 open on either port and validation is empty, all per-command state returns
 to its reset state, the running command (if one was accepted) retires as
 ``ABORTED``, and ``ABORT_DONE`` is set in the same cycle as that head
@@ -956,6 +992,10 @@ listed in the following table.
    * - Abort taken in the cycle a command retires
      - That command keeps its status. The prefetched descriptor is not
        accepted and the abort writes no status.
+   * - Abort taken after a command's last write was presented but before
+       it retired
+     - The command retires as ``ABORTED``, although its results are
+       complete
    * - ``RING_TAIL`` write in the cycle a command retires
      - The check uses the head before the retirement, and both take effect
    * - ``CTRL`` write clearing ``ENABLE`` in the cycle a command retires

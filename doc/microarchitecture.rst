@@ -88,7 +88,8 @@ it sends to every unit are listed in the following table.
      - Level, high from the cycle an abort is taken until the flush. The
        address generators and the writer present no new request while it
        is high. A request already presented stays presented, unchanged,
-       until it is accepted.
+       until it is accepted, and a read already taken by ``cmx_rd_mux`` is
+       still presented to its port.
 
 Every unit asserts, in the cycle of ``cmd_start``, that its FIFOs are empty
 and its credits are full.

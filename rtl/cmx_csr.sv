@@ -107,6 +107,7 @@ module cmx_csr
   logic       [RingIdxWidth-1:0] ring_tail_q;
   logic                          head_wr_q;
   logic       [RingIdxWidth-1:0] head_wr_value_q;
+  logic       [RingIdxWidth-1:0] head_view;
   logic       [   IntCauses-1:0] int_status_q;
   logic       [   IntCauses-1:0] int_enable_q;
   logic                          irq_q;
@@ -335,7 +336,7 @@ module cmx_csr
         word_of(RegCtrl): rd_value = word_t'(enable_q);
         word_of(RegStatus): rd_value = word_t'({seq_idle, seq_aborting, seq_busy});
         word_of(RegRingBase): rd_value = {16'h0, ring_base_q, 6'h0};
-        word_of(RegRingHead): rd_value = word_t'(ring_head);
+        word_of(RegRingHead): rd_value = word_t'(head_view);
         word_of(RegRingTail): rd_value = word_t'(ring_tail_q);
         word_of(RegIntStatus): rd_value = word_t'(int_status_q);
         word_of(RegIntEnable): rd_value = word_t'(int_enable_q);
@@ -389,6 +390,9 @@ module cmx_csr
   assign abort         = abort_q;
   assign ring_base     = {ring_base_q, 6'h0};
   assign ring_tail     = ring_tail_q;
+  // A head write lands in the sequencer one cycle late, so a read in that
+  // cycle is served from the write register.
+  assign head_view     = head_wr_q ? head_wr_value_q : ring_head;
   assign head_wr       = head_wr_q;
   assign head_wr_value = head_wr_value_q;
 
@@ -400,7 +404,16 @@ module cmx_csr
     assert (Cfg.ring_entries == 64)
     else $fatal(1, "cmx_csr: the register map assumes a 64-entry ring");
 
-  assert property (@(posedge clk) !rst_n |-> !aw_ready_q && !ar_ready_q && !b_valid_q && !r_valid_q)
+  // A flop whose reset input powers up already low first takes its reset at
+  // the first clock edge, so the reset check starts after that edge.
+  // The marker exists only for the checks and needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk)
+      clocked_q && !rst_n |-> !aw_ready_q && !ar_ready_q && !b_valid_q && !r_valid_q)
   else $error("cmx_csr: AXI ready or response during reset");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -546,11 +546,20 @@ module cmx_top
       wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req))
   else $error("cmx_top: write request withdrawn");
 
-  assert property (@(posedge clk) !rst_n_sync |-> !rd_a_req_valid && !rd_b_req_valid && !wr_req_valid)
+  // A flop whose reset input powers up already low first takes its reset at
+  // the first clock edge, so the reset checks start after that edge.
+  // The marker exists only for the checks and needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk)
+      clocked_q && !rst_n_sync |-> !rd_a_req_valid && !rd_b_req_valid && !wr_req_valid)
   else $error("cmx_top: port request during reset");
 
   assert property (@(posedge clk)
-      !rst_n_sync |-> !axil_rsp.aw_ready && !axil_rsp.w_ready && !axil_rsp.ar_ready)
+      clocked_q && !rst_n_sync |-> !axil_rsp.aw_ready && !axil_rsp.w_ready && !axil_rsp.ar_ready)
   else $error("cmx_top: register slave ready during reset");
 `endif
 
