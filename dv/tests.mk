@@ -1,0 +1,194 @@
+# ============================================================================
+# tests.mk : unit, model and top-level test recipes
+# ============================================================================
+# Included by the top Makefile, which sets BUILD, RTL_F, RTL_SRC and VERILATOR.
+
+BUILD     ?= build
+RTL_F     ?= rtl/cmx.f
+RTL_SRC   ?= $(shell cat $(RTL_F))
+VERILATOR ?= verilator
+PYTHON    ?= python3
+CC        ?= cc
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+TB_JOBS       ?= 2
+TB_TIMEOUT    ?= 1200
+TB_INIT       ?= +verilator+rand+reset+2
+VERILATOR_INC := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include
+
+TB_SRC := dv/tb/tb_cmx_if.sv dv/tb/tb_cmx_pkg.sv dv/tb/tb_spad_rd.sv \
+          dv/tb/tb_spad_wr.sv dv/tb/tb_checks.sv dv/tb/tb_top.sv
+TB_INC := dv/tb/cmx_dpi.svh dv/tb/tb_env.svh $(wildcard dv/tests/*.svh)
+MODEL  := dv/model/cmx_model.c
+MODEL_H := dv/model/cmx_model.h
+
+TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps \
+             --x-assign unique --x-initial unique \
+             -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+             -Idv/tb -Idv/tests \
+             -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
+             --build-jobs $(TB_JOBS) -j $(TB_JOBS)
+
+# Tests are NAME or NAME.SEED, and run with +test=NAME +seed=SEED
+TESTS_DIM8 := regs doorbell coincident \
+              fp8_rand.1 fp8_rand.2 fp8_rand.3 fp8_formats fp8_nan_rows float_round \
+              int4_extremes fp32_wide \
+              gemm_single gemm_multi gemm_edge gemm_k1_m33 gemm_maxacc gemm_b2b \
+              gemm_stall.1 gemm_stall.2 gemm_rand.1 gemm_rand.2 gemm_rand.3 \
+              gemm_formats param_wide conv_rand.1 conv_rand.2 inplace region_edges \
+              validation desc_budget read_errors param_edge nan_rows \
+              reset_traffic.1 reset_traffic.2 prefetch_pause abort_stalled abort_enable \
+              abort_sweep conv_kernels conv_channels conv_strides conv_padding conv_shapes \
+              conv_int4 conv_fp8 conv_validation conv_region_end conv_read_error \
+              conv_sweep.1 conv_sweep.2 conv_sweep.3
+TESTS_DIM32 := regs gemm_single gemm_edge gemm_k1_m33 gemm_rand.1 conv_rand.1 inplace \
+               fp8_rand.1 fp8_formats float_round fp8_nan_rows \
+               param_edge validation desc_budget reset_traffic prefetch_pause abort_stalled \
+               abort_sweep conv_kernels conv_padding conv_fp8 conv_validation conv_read_error \
+               conv_sweep.1
+TESTS_UTIL  := util util_stall
+
+# Extra plusargs per test
+TB_ARGS_gemm_stall.2 := +latency=11
+TB_ARGS_gemm_rand.3  := +latency=1
+
+# Known failures still run and are reported, but do not fail the target.
+# Each entry is DIR/TEST, for example dim8/gemm_stall.2, with its reason in
+# the known-issues list.
+KNOWN_FAIL ?=
+
+UNIT_TESTS := tb_cmx_pe_array tb_cmx_post_lane
+
+# ----------------------------------------------------------------------------
+# Result files
+# ----------------------------------------------------------------------------
+RES_DIM8  := $(addprefix $(BUILD)/dim8/results/,$(addsuffix .res,$(TESTS_DIM8)))
+RES_DIM32 := $(addprefix $(BUILD)/dim32/results/,$(addsuffix .res,$(TESTS_DIM32)))
+RES_UTIL  := $(addprefix $(BUILD)/dim32/results/,$(addsuffix .res,$(TESTS_UTIL)))
+RES_UNIT  := $(addprefix $(BUILD)/tb/unit/,$(addsuffix .res,$(UNIT_TESTS))) \
+             $(BUILD)/tb/model/selftest.res
+
+# Counts PASS and FAIL lines, prints one summary and fails on unknown failures
+define tb_summary
+	@pass=0; fail=0; bad=0; \
+	for res in $(1); do \
+	  line=$$(cat $$res 2>/dev/null || echo "FAIL $$res: no result"); \
+	  id=$$(echo $$res | sed -e 's#^$(BUILD)/##' -e 's#/results/#/#' -e 's#\.res$$##'); \
+	  case "$$line" in \
+	    PASS*) pass=$$((pass + 1)) ;; \
+	    *) fail=$$((fail + 1)); \
+	       if echo " $(KNOWN_FAIL) " | grep -q " $$id "; then \
+	         echo "known failure: $$id"; \
+	       else bad=$$((bad + 1)); fi ;; \
+	  esac; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$bad -eq 0
+endef
+
+.PHONY: test test-dim8 test-dim32 test-unit test-util tb-force
+
+# Results are remade on every run, the binaries only when a source changes
+tb-force:
+
+.PRECIOUS: $(BUILD)/tb/unit/%/Vtb $(BUILD)/dim%/Vtb_top
+
+test: $(RES_UNIT) $(RES_DIM8) $(RES_DIM32)
+	$(call tb_summary,$(filter %.res,$^))
+
+test-dim8: $(RES_DIM8)
+	$(call tb_summary,$(filter %.res,$^))
+
+test-dim32: $(RES_DIM32)
+	$(call tb_summary,$(filter %.res,$^))
+
+test-unit: $(RES_UNIT)
+	$(call tb_summary,$(filter %.res,$^))
+
+test-util: $(RES_UTIL)
+	$(call tb_summary,$(filter %.res,$^))
+
+# ----------------------------------------------------------------------------
+# Top-level builds, one per DIM
+# ----------------------------------------------------------------------------
+$(BUILD)/dim%/Vtb_top: $(RTL_SRC) $(TB_SRC) $(TB_INC) $(MODEL) $(MODEL_H)
+	@mkdir -p $(@D)
+	@echo "build tb_top Dim=$*"
+	@$(VERILATOR) $(TB_VFLAGS) -GDim=$* --top-module tb_top --Mdir $(@D)/obj \
+	  -o $(CURDIR)/$@ $(RTL_SRC) $(TB_SRC) $(MODEL) > $(@D)/build.log 2>&1 || \
+	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Top-level runs
+# ----------------------------------------------------------------------------
+# A run passes when the simulation prints PASS and neither the NumPy checker
+# nor the exact FP8 checker finds a failure in its trace. A wall-clock limit
+# only stops a stuck process and is reported as such; hangs are caught by the
+# cycle watchdog in the testbench.
+define tb_run
+	@mkdir -p $(@D)
+	@stem=$*; name=$${stem%%.*}; seed=$${stem#*.}; [ "$$seed" = "$$stem" ] && seed=1; \
+	dir=$(@D); log=$$dir/$$stem.log; trace=$$dir/$$stem.trace; \
+	rm -f $$trace; \
+	rc=0; timeout $(TB_TIMEOUT) $(2) +test=$$name +seed=$$seed +verilator+seed+$$seed $(TB_INIT) \
+	  +trace=$$trace $(TB_ARGS_$*) > $$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 124 ]; then \
+	  result="FAIL $(1)/$$stem: stopped by the wall-clock limit, no result"; \
+	elif grep -q "^PASS " $$log && [ $$rc -eq 0 ]; then \
+	  check=$$($(PYTHON) dv/py/check_int.py $$trace 2>&1 | tail -n 1) || true; \
+	  fp8=$$($(PYTHON) dv/py/check_fp8.py $$trace 2>&1 | tail -n 1) || true; \
+	  if echo "$$check" | grep -Eq '^[0-9]+ passed, 0 failed' && \
+	     echo "$$fp8" | grep -Eq '^[0-9]+ passed, 0 failed'; then \
+	    run=$$(grep -m1 '^PASS ' $$log | sed 's/^PASS [^ ]* //'); \
+	    result="PASS $(1)/$$stem ($$run, numpy $$check, fp8 $$fp8)"; \
+	  else \
+	    result="FAIL $(1)/$$stem: NumPy check: $$check, FP8 check: $$fp8"; \
+	  fi; \
+	else \
+	  why=$$(grep -m1 -E '^ERROR|^FAIL|%Error' $$log || echo "exit code $$rc"); \
+	  result="FAIL $(1)/$$stem: $$why"; \
+	fi; \
+	echo "$$result" > $@; echo "$$result"
+endef
+
+$(BUILD)/dim8/results/%.res: $(BUILD)/dim8/Vtb_top tb-force
+	$(call tb_run,dim8,$(BUILD)/dim8/Vtb_top)
+
+$(BUILD)/dim32/results/%.res: $(BUILD)/dim32/Vtb_top tb-force
+	$(call tb_run,dim32,$(BUILD)/dim32/Vtb_top)
+
+# ----------------------------------------------------------------------------
+# Unit testbenches
+# ----------------------------------------------------------------------------
+$(BUILD)/tb/unit/%/Vtb: dv/unit/%.sv $(RTL_SRC) $(MODEL) $(MODEL_H)
+	@mkdir -p $(@D)
+	@echo "build $*"
+	@$(VERILATOR) $(TB_VFLAGS) --top-module $* --Mdir $(@D)/obj -o $(CURDIR)/$@ \
+	  $(RTL_SRC) dv/unit/$*.sv $(MODEL) > $(@D)/build.log 2>&1 || \
+	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
+
+$(BUILD)/tb/unit/%.res: $(BUILD)/tb/unit/%/Vtb tb-force
+	@log=$(@D)/$*.log; \
+	rc=0; timeout $(TB_TIMEOUT) $< +verilator+seed+1 $(TB_INIT) > $$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] && ! grep -Eq '^FAIL|%Error|%Fatal' $$log; then \
+	  result="PASS unit/$*"; \
+	else \
+	  result="FAIL unit/$*: $$(grep -m1 -E '^FAIL|%Error|%Fatal' $$log || echo "exit code $$rc")"; \
+	fi; \
+	echo "$$result" > $@; echo "$$result"
+
+# ----------------------------------------------------------------------------
+# Reference model self-test
+# ----------------------------------------------------------------------------
+$(BUILD)/tb/model/selftest: dv/model/cmx_model_selftest.c $(MODEL) $(MODEL_H)
+	@mkdir -p $(@D)
+	@$(CC) -O2 -std=gnu11 -Idv/model -Isw -I$(VERILATOR_INC)/vltstd -o $@ \
+	  dv/model/cmx_model_selftest.c $(MODEL) -lm
+
+$(BUILD)/tb/model/selftest.res: $(BUILD)/tb/model/selftest tb-force
+	@log=$(@D)/selftest.log; \
+	if timeout $(TB_TIMEOUT) $< > $$log 2>&1; then result="PASS model/selftest"; \
+	else result="FAIL model/selftest: $$(tail -n 1 $$log)"; fi; \
+	echo "$$result" > $@; echo "$$result"
