@@ -11,6 +11,7 @@ module cmx_agen_a
     input  logic                  rst_n,
     input  logic                  flush,
     input  logic                  halt,
+    input  logic                  cmd_start,
     // The descriptor is broadcast whole and only its A fields are read here.
     // verilator lint_off UNUSEDSIGNAL
     input  cmx_pkg::cmx_desc_t    cmd,
@@ -476,6 +477,24 @@ module cmx_agen_a
   initial
     assert (Dim >= 8 && Dim <= DimMax && Slots == 3)
     else $fatal(1, "cmx_agen_a: unsupported configuration");
+
+  // Reset checks start after the first edge, when a flop whose reset input
+  // powered up low has taken its reset. The marker needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk) clocked_q && !rst_n |-> !req_valid && !ent_valid)
+  else $error("cmx_agen_a: request or entry during reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_start |-> out_empty && !prep_valid && !gen_active && !presented &&
+      credit == CreditWidth'(Slots) && !slot_free)
+  else $error("cmx_agen_a: command started with entries queued or slot credits out");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_pop |-> out_valid)
+  else $error("cmx_agen_a: pop from an empty request queue");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && !req_ready |=> req_valid && $stable(

@@ -423,6 +423,20 @@ module cmx_csr
   assert property (@(posedge clk) disable iff (!rst_n) ar_ready_q |-> axil_req.ar_valid)
   else $error("cmx_csr: AR withdrawn before the handshake");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q && !axil_req.b_ready |=> b_valid_q && $stable(
+      b_resp_q
+  ))
+  else $error("cmx_csr: B response withdrawn or changed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid_q && !axil_req.r_ready |=> r_valid_q && $stable(
+      r_resp_q
+  ) && $stable(
+      r_data_q
+  ))
+  else $error("cmx_csr: R response withdrawn or changed");
+
   assert property (@(posedge clk) disable iff (!rst_n) !(aw_ready_q && b_valid_q))
   else $error("cmx_csr: second write taken before its response");
 
@@ -432,6 +446,21 @@ module cmx_csr
   for (genvar i = 0; i < IntCauses; i++) begin : g_int_assert
     assert property (@(posedge clk) disable iff (!rst_n) int_set[i] |=> int_status_q[i])
     else $error("cmx_csr: interrupt cause %0d lost to a clear", i);
+  end
+
+  // The counters are packed into one vector for the check, because Verilator
+  // mixes up $past of a signal declared inside a generate loop.
+  logic [NumCounters-1:0][31:0] counter_words;
+
+  always_comb begin
+    for (int i = 0; i < NumCounters; i++) counter_words[i] = counter_q[i];
+  end
+
+  for (genvar i = 0; i < NumCounters; i++) begin : g_counter_assert
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> counter_words[i] >= $past(
+        counter_words[i]
+    ))
+    else $error("cmx_csr: counter %0d wrapped", i);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) abort_block_q |-> !enable_q)

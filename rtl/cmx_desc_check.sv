@@ -377,6 +377,16 @@ module cmx_desc_check
     assert (Cfg.spad_beats >= 2 && Cfg.spad_beats <= (1 << AddrWidth))
     else $fatal(1, "cmx_desc_check: scratchpad size out of range");
 
+  // Reset checks start after the first edge, when a flop whose reset input
+  // powered up low has taken its reset. The marker needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk) clocked_q && !rst_n |-> !out_valid && !busy)
+  else $error("cmx_desc_check: verdict during reset");
+
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##Stages out_valid)
   else $error("cmx_desc_check: verdict missing");
 

@@ -7,6 +7,7 @@ module cmx_feed #(
     input  logic                                      clk,
     input  logic                                      rst_n,
     input  logic                                      flush,
+    input  logic                                      cmd_start,
     // A columns from cmx_stage_a
     input  logic                                      a_col_valid,
     output logic                                      a_col_ready,
@@ -149,6 +150,23 @@ module cmx_feed #(
 
   assert property (@(posedge clk) disable iff (!rst_n) launch_flags.valid || launch_flags == '0)
   else $error("cmx_feed: flags set on a bubble");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_start |-> drain_credit && !drain_free && launch_flags == '0
+                   && g_flag_chain.flag_line == '0)
+  else $error("cmx_feed: command started with a wavefront in flight or the drain credit out");
+
+  // Reset checks start after the first edge, when a flop whose reset input
+  // powered up low has taken its reset. The marker needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk)
+                   clocked_q && !rst_n |-> !wf_launch && !launch_flags.valid
+                   && g_flag_chain.flag_line == '0)
+  else $error("cmx_feed: wavefront during reset");
 `endif
 
 endmodule

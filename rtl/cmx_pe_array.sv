@@ -252,14 +252,33 @@ module cmx_pe_array
       dr_row
   ) && $stable(
       dr_acc
+  ) && $stable(
+      dr_nan
+  ) && $stable(
+      dr_last
+  ) && $stable(
+      dr_poison
   ))
-  else $error("cmx_pe_array: drain row withdrawn");
+  else $error("cmx_pe_array: drain row withdrawn or changed");
 
   assert property (@(posedge clk) disable iff (!rst_n) flush_q |-> wf_valid == '0)
   else $error("cmx_pe_array: wavefront in the cycle after flush");
 
   assert property (@(posedge clk) disable iff (!rst_n) drain_free |=> !drain_free)
   else $error("cmx_pe_array: drain_free longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) drain_free |-> !tile_held)
+  else $error("cmx_pe_array: drain credit returned with a tile still in the grid");
+
+  // Reset checks start after the first edge, when a flop whose reset input
+  // powered up low has taken its reset. The marker needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk) clocked_q && !rst_n |-> !dr_valid && !drain_free && !shift_q)
+  else $error("cmx_pe_array: drain row during reset");
 `endif
 
 endmodule

@@ -370,7 +370,9 @@ module cmx_post
   assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> 32'(pw.pbeat) < Dim / ChannelsPerBeat)
   else $error("cmx_post: parameter beat past the set");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_start |-> side_empty && !skid_valid && !in_valid_q && lane_valid == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_start |-> side_empty && !skid_valid && !in_valid_q && lane_valid == '0 && !pset_free &&
+      sat_add == '0 && !nan_seen)
   else $error("cmx_post: command started with rows in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n) tok_ready |-> tok_valid)
@@ -381,6 +383,22 @@ module cmx_post
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid_q |-> side_count != '0)
   else $error("cmx_post: row in flight without sideband");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(flush || cmd_start) |=> sat_count >= $past(
+      sat_count
+  ))
+  else $error("cmx_post: saturation count wrapped");
+
+  // Reset checks start after the first edge, when a flop whose reset input
+  // powered up low has taken its reset. The marker needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk)
+      clocked_q && !rst_n |-> !out_valid && lane_valid == '0 && !pset_free && !tok_ready)
+  else $error("cmx_post: row or token pop during reset");
 `endif
 
 endmodule

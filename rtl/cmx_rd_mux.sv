@@ -181,6 +181,16 @@ module cmx_rd_mux #(
     assert (NumReq >= 1 && MaxOutstanding >= 1)
     else $fatal(1, "cmx_rd_mux: NumReq and MaxOutstanding must be at least 1");
 
+  // Reset checks start after the first edge, when a flop whose reset input
+  // powered up low has taken its reset. The marker needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk) clocked_q && !rst_n |-> !port_req_valid && rsp_valid == '0)
+  else $error("cmx_rd_mux: request or response during reset");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       port_req_valid && !port_req_ready |=> port_req_valid && $stable(
       port_req

@@ -643,12 +643,26 @@ module cmx_seq
   // ==========================================================================
 `ifndef SYNTHESIS
   logic commands_open_q;
+  logic status_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) commands_open_q <= 1'b0;
     else if (accept) commands_open_q <= 1'b1;
     else if (retire_q) commands_open_q <= 1'b0;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) status_done_q <= 1'b0;
+    else if (accept) status_done_q <= 1'b0;
+    else if (status_wr_q) status_done_q <= 1'b1;
+  end
+
+  // Reset checks start after the first edge, when a flop whose reset input
+  // powered up low has taken its reset. The marker needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
 
   initial
     assert (Cfg.dim == 8 || Cfg.dim == 16 || Cfg.dim == 32)
@@ -662,6 +676,26 @@ module cmx_seq
 
   assert property (@(posedge clk) disable iff (!rst_n) retire_q |-> $past(status_wr_q))
   else $error("cmx_seq: head advanced before its status entry was written");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_wr_q |-> commands_open_q && !status_done_q)
+  else $error("cmx_seq: second status write for one command");
+
+  assert property (@(posedge clk) disable iff (!rst_n) retire_q |-> status_done_q)
+  else $error("cmx_seq: command retired without a status write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_q != $past(
+      head_q
+  ) && !$past(
+      head_wr
+  ) |-> $past(
+      status_wr_q, 2
+  ) && $past(
+      status_wr_slot, 2
+  ) == $past(
+      head_q[SlotWidth-1:0]
+  ))
+  else $error("cmx_seq: head moved without a status entry written at its slot");
 
   assert property (@(posedge clk) disable iff (!rst_n) retire_q |-> cmd_slot_q == head_q)
   else $error("cmx_seq: retirement at a slot other than the head");
@@ -688,8 +722,21 @@ module cmx_seq
   ))
   else $error("cmx_seq: descriptor read withdrawn or changed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_start_q |-> &fifo_empty)
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_start_q |-> &fifo_empty && !tile_valid_q)
   else $error("cmx_seq: token FIFO not empty at command start");
+
+  for (genvar i = 0; i < NumTokenFifos; i++) begin : g_token_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_valid[i] && !pop_ready[i] && !flush_q |=> pop_valid[i] && $stable(
+        pop_data[i]
+    ))
+    else $error("cmx_seq: tile token %0d withdrawn or changed", i);
+  end
+
+  assert property (@(posedge clk)
+      clocked_q && !rst_n |-> !desc_req_valid_q && pop_valid == '0 && !chk_in_valid_q &&
+      !cmd_start_q && !flush_q && !status_wr_q && !retire_q)
+  else $error("cmx_seq: request or pulse during reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) tile_push |-> cmd_state_q == CMD_RUN)
   else $error("cmx_seq: tile token outside a running command");

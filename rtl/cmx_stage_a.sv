@@ -345,13 +345,38 @@ module cmx_stage_a #(
   else $error("cmx_stage_a: slot freed before it was full");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   col_valid && !col_ready && !flush |=> col_valid)
-  else $error("cmx_stage_a: column withdrawn");
+                   col_valid && !col_ready && !flush |=> col_valid && $stable(
+      col_data
+  ) && $stable(
+      col_first
+  ) && $stable(
+      col_last
+  ) && $stable(
+      col_poison
+  ))
+  else $error("cmx_stage_a: column withdrawn or changed");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    cmd_start |-> track_empty && track_count == '0 && !beat_valid && !tally_valid
-                   && row_written == '0 && col == '0)
+                   && row_written == '0 && slot_poison == '0 && col == '0 && !slot_free)
   else $error("cmx_stage_a: command started with staging not empty");
+
+  // Reset checks start after the first edge, when a flop whose reset input
+  // powered up low has taken its reset. The marker needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk) clocked_q && !rst_n |-> !col_valid && !slot_free)
+  else $error("cmx_stage_a: column or slot release during reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(flush || cmd_start) |=> nan_count >= $past(
+      nan_count
+  ) && subnormal_count >= $past(
+      subnormal_count
+  ))
+  else $error("cmx_stage_a: screen count wrapped");
 `endif
 
 endmodule

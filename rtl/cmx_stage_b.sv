@@ -294,13 +294,34 @@ module cmx_stage_b #(
   else $error("cmx_stage_b: 8-bit lane past the beat");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   row_valid && !row_ready && !flush |=> row_valid)
-  else $error("cmx_stage_b: row withdrawn");
+                   row_valid && !row_ready && !flush |=> row_valid && $stable(
+      row_data
+  ) && $stable(
+      row_err
+  ))
+  else $error("cmx_stage_b: row withdrawn or changed");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    cmd_start |-> track_empty && track_count == '0 && fifo_empty
                    && fifo_count == '0 && !beat_valid && !tally_valid)
   else $error("cmx_stage_b: command started with staging not empty");
+
+  // Reset checks start after the first edge, when a flop whose reset input
+  // powered up low has taken its reset. The marker needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk) clocked_q && !rst_n |-> !row_valid && !pw_valid && !credit_ret)
+  else $error("cmx_stage_b: row or parameter beat during reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(flush || cmd_start) |=> nan_count >= $past(
+      nan_count
+  ) && subnormal_count >= $past(
+      subnormal_count
+  ))
+  else $error("cmx_stage_b: screen count wrapped");
 `endif
 
 endmodule

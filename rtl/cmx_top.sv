@@ -4,12 +4,12 @@
 module cmx_top
   import cmx_pkg::*;
 #(
-    parameter int unsigned Dim      = 32,
+    parameter int unsigned Dim        = 32,
     parameter type         axil_req_t = cmx_axil_req_t,
     parameter type         axil_rsp_t = cmx_axil_rsp_t,
-    parameter type         rd_req_t = cmx_rd_req_t,
-    parameter type         rd_rsp_t = cmx_rd_rsp_t,
-    parameter type         wr_req_t = cmx_wr_req_t
+    parameter type         rd_req_t   = cmx_rd_req_t,
+    parameter type         rd_rsp_t   = cmx_rd_rsp_t,
+    parameter type         wr_req_t   = cmx_wr_req_t
 ) (
     input  logic      clk,
     input  logic      rst_n,
@@ -53,71 +53,71 @@ module cmx_top
   // Sequencer
   // ==========================================================================
   // CSR and sequencer handshake
-  logic                         enable;
-  logic                         abort;
-  logic [15:0]                  ring_base;
-  logic [RingIdxWidth-1:0]      ring_tail;
-  logic                         head_wr;
-  logic [RingIdxWidth-1:0]      head_wr_value;
-  logic [RingIdxWidth-1:0]      ring_head;
-  logic                         seq_idle;
-  logic                         seq_busy;
-  logic                         seq_aborting;
-  logic                         status_wr;
-  logic [$clog2(Cfg.ring_entries)-1:0] status_wr_slot;
-  cmx_status_entry_t            status_wr_entry;
-  logic                         retire;
-  logic                         retire_irq;
-  logic                         retire_error;
-  logic                         abort_done;
+  logic                                             enable;
+  logic                                             abort;
+  logic              [                        15:0] ring_base;
+  logic              [            RingIdxWidth-1:0] ring_tail;
+  logic                                             head_wr;
+  logic              [            RingIdxWidth-1:0] head_wr_value;
+  logic              [            RingIdxWidth-1:0] ring_head;
+  logic                                             seq_idle;
+  logic                                             seq_busy;
+  logic                                             seq_aborting;
+  logic                                             status_wr;
+  logic              [$clog2(Cfg.ring_entries)-1:0] status_wr_slot;
+  cmx_status_entry_t                                status_wr_entry;
+  logic                                             retire;
+  logic                                             retire_irq;
+  logic                                             retire_error;
+  logic                                             abort_done;
 
   // descriptor read and validation
-  logic                         desc_req_valid;
-  logic                         desc_req_ready;
-  rd_req_t                      desc_req;
-  logic                         desc_rsp_valid;
-  rd_rsp_t                      rd_a_rsp_shared;
-  logic                         chk_in_valid;
-  cmx_desc_t                    chk_in_desc;
-  logic                         chk_out_valid;
-  logic [7:0]                   chk_out_code;
-  logic                         chk_busy;
+  logic                                             desc_req_valid;
+  logic                                             desc_req_ready;
+  rd_req_t                                          desc_req;
+  logic                                             desc_rsp_valid;
+  rd_rsp_t                                          rd_a_rsp_shared;
+  logic                                             chk_in_valid;
+  cmx_desc_t                                        chk_in_desc;
+  logic                                             chk_out_valid;
+  logic              [                         7:0] chk_out_code;
+  logic                                             chk_busy;
 
   // command broadcast
-  cmx_desc_t                    cmd;
-  logic                         cmd_start;
-  logic                         flush;
-  logic                         halt;
+  cmx_desc_t                                        cmd;
+  logic                                             cmd_start;
+  logic                                             flush;
+  logic                                             halt;
 
   // tile tokens
-  logic                         tok_a_valid;
-  logic                         tok_a_ready;
-  cmx_tile_t                    tok_a;
-  logic                         tok_b_valid;
-  logic                         tok_b_ready;
-  cmx_tile_t                    tok_b;
-  logic                         tok_o_valid;
-  logic                         tok_o_ready;
-  cmx_tile_t                    tok_o;
+  logic                                             tok_a_valid;
+  logic                                             tok_a_ready;
+  cmx_tile_t                                        tok_a;
+  logic                                             tok_b_valid;
+  logic                                             tok_b_ready;
+  cmx_tile_t                                        tok_b;
+  logic                                             tok_o_valid;
+  logic                                             tok_o_ready;
+  cmx_tile_t                                        tok_o;
 
   // completion and per-command counts
-  logic                         tile_done;
-  logic                         tile_done_last;
-  logic [15:0]                  suppressed_count;
-  logic [31:0]                  sat_count;
-  logic                         nan_out;
-  logic [31:0]                  a_nan_count;
-  logic [31:0]                  a_subnormal_count;
-  logic                         a_nan_zeroed;
-  logic [31:0]                  b_nan_count;
-  logic [31:0]                  b_subnormal_count;
-  logic                         b_nan_zeroed;
-  logic                         wf_launch;
+  logic                                             tile_done;
+  logic                                             tile_done_last;
+  logic              [                        15:0] suppressed_count;
+  logic              [                        31:0] sat_count;
+  logic                                             nan_out;
+  logic              [                        31:0] a_nan_count;
+  logic              [                        31:0] a_subnormal_count;
+  logic                                             a_nan_zeroed;
+  logic              [                        31:0] b_nan_count;
+  logic              [                        31:0] b_subnormal_count;
+  logic                                             b_nan_zeroed;
+  logic                                             wf_launch;
 
   // port idle reports for abort
-  logic                         rd_a_idle;
-  logic                         rd_b_idle;
-  logic                         wr_idle;
+  logic                                             rd_a_idle;
+  logic                                             rd_b_idle;
+  logic                                             wr_idle;
 
   cmx_csr #(
       .Cfg       (Cfg),
@@ -254,6 +254,7 @@ module cmx_top
       .rst_n    (rst_n_sync),
       .flush    (flush),
       .halt     (halt),
+      .cmd_start(cmd_start),
       .cmd      (cmd),
       .tok_valid(tok_a_valid),
       .tok_ready(tok_a_ready),
@@ -274,6 +275,7 @@ module cmx_top
       .rst_n     (rst_n_sync),
       .flush     (flush),
       .halt      (halt),
+      .cmd_start (cmd_start),
       .cmd       (cmd),
       .tok_valid (tok_b_valid),
       .tok_ready (tok_b_ready),
@@ -334,20 +336,20 @@ module cmx_top
   // ==========================================================================
   // Operand staging
   // ==========================================================================
-  logic                     a_col_valid;
-  logic                     a_col_ready;
-  logic [Cfg.dim-1:0][7:0]  a_col_data;
-  logic                     a_col_first;
-  logic                     a_col_last;
-  logic                     a_col_poison;
+  logic                             a_col_valid;
+  logic                             a_col_ready;
+  logic          [Cfg.dim-1:0][7:0] a_col_data;
+  logic                             a_col_first;
+  logic                             a_col_last;
+  logic                             a_col_poison;
 
-  logic                     b_row_valid;
-  logic                     b_row_ready;
-  logic [Cfg.dim-1:0][7:0]  b_row_data;
-  logic                     b_row_err;
+  logic                             b_row_valid;
+  logic                             b_row_ready;
+  logic          [Cfg.dim-1:0][7:0] b_row_data;
+  logic                             b_row_err;
 
-  logic                     pw_valid;
-  cmx_param_wr_t            pw;
+  logic                             pw_valid;
+  cmx_param_wr_t                    pw;
 
   cmx_stage_a #(
       .Cfg     (Cfg),
@@ -399,10 +401,10 @@ module cmx_top
       .nan_zeroed     (b_nan_zeroed)
   );
 
-  logic [Cfg.dim-1:0][7:0] wf_a;
-  logic [Cfg.dim-1:0][7:0] wf_b;
-  cmx_wf_flags_t [Cfg.dim-1:0] wf_flags;
-  logic                    drain_free;
+  logic          [Cfg.dim-1:0][7:0] wf_a;
+  logic          [Cfg.dim-1:0][7:0] wf_b;
+  cmx_wf_flags_t [Cfg.dim-1:0]      wf_flags;
+  logic                             drain_free;
 
   cmx_feed #(
       .Cfg(Cfg)
@@ -410,6 +412,7 @@ module cmx_top
       .clk         (clk),
       .rst_n       (rst_n_sync),
       .flush       (flush),
+      .cmd_start   (cmd_start),
       .a_col_valid (a_col_valid),
       .a_col_ready (a_col_ready),
       .a_col_data  (a_col_data),
@@ -430,13 +433,13 @@ module cmx_top
   // ==========================================================================
   // PE array
   // ==========================================================================
-  logic                             dr_valid;
-  logic                             dr_ready;
-  logic [Cfg.dim-1:0][AccWidth-1:0] dr_acc;
-  logic [Cfg.dim-1:0]               dr_nan;
-  logic [DimIdxWidth-1:0]           dr_row;
-  logic                             dr_last;
-  logic                             dr_poison;
+  logic                                 dr_valid;
+  logic                                 dr_ready;
+  logic [    Cfg.dim-1:0][AccWidth-1:0] dr_acc;
+  logic [    Cfg.dim-1:0]               dr_nan;
+  logic [DimIdxWidth-1:0]               dr_row;
+  logic                                 dr_last;
+  logic                                 dr_poison;
 
   cmx_pe_array #(
       .Cfg(Cfg)
@@ -461,44 +464,44 @@ module cmx_top
   // ==========================================================================
   // Post-processing and result writer
   // ==========================================================================
-  logic                     po_valid;
-  logic                     po_ready;
-  logic [Cfg.dim-1:0][31:0] po_data;
-  logic [DimIdxWidth-1:0]   po_row;
-  logic                     po_last;
-  cmx_tile_t                po_tile;
-  logic                     po_poison;
+  logic                              po_valid;
+  logic                              po_ready;
+  logic      [    Cfg.dim-1:0][31:0] po_data;
+  logic      [DimIdxWidth-1:0]       po_row;
+  logic                              po_last;
+  cmx_tile_t                         po_tile;
+  logic                              po_poison;
 
   cmx_post #(
       .Cfg(Cfg)
   ) u_post (
-      .clk        (clk),
-      .rst_n      (rst_n_sync),
-      .flush      (flush),
-      .cmd_start  (cmd_start),
-      .cmd        (cmd),
-      .tok_valid  (tok_o_valid),
-      .tok_ready  (tok_o_ready),
-      .tok        (tok_o),
-      .pw_valid   (pw_valid),
-      .pw         (pw),
-      .pset_free  (pset_free),
-      .dr_valid   (dr_valid),
-      .dr_ready   (dr_ready),
-      .dr_acc     (dr_acc),
-      .dr_nan     (dr_nan),
-      .dr_row     (dr_row),
-      .dr_last    (dr_last),
-      .dr_poison  (dr_poison),
-      .out_valid  (po_valid),
-      .out_ready  (po_ready),
-      .out_data   (po_data),
-      .out_row    (po_row),
-      .out_last   (po_last),
-      .out_tile   (po_tile),
-      .out_poison (po_poison),
-      .sat_count  (sat_count),
-      .nan_out    (nan_out)
+      .clk       (clk),
+      .rst_n     (rst_n_sync),
+      .flush     (flush),
+      .cmd_start (cmd_start),
+      .cmd       (cmd),
+      .tok_valid (tok_o_valid),
+      .tok_ready (tok_o_ready),
+      .tok       (tok_o),
+      .pw_valid  (pw_valid),
+      .pw        (pw),
+      .pset_free (pset_free),
+      .dr_valid  (dr_valid),
+      .dr_ready  (dr_ready),
+      .dr_acc    (dr_acc),
+      .dr_nan    (dr_nan),
+      .dr_row    (dr_row),
+      .dr_last   (dr_last),
+      .dr_poison (dr_poison),
+      .out_valid (po_valid),
+      .out_ready (po_ready),
+      .out_data  (po_data),
+      .out_row   (po_row),
+      .out_last  (po_last),
+      .out_tile  (po_tile),
+      .out_poison(po_poison),
+      .sat_count (sat_count),
+      .nan_out   (nan_out)
   );
 
   cmx_writer #(
@@ -531,19 +534,26 @@ module cmx_top
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  initial assert (Dim == 8 || Dim == 16 || Dim == 32)
-  else $fatal(1, "cmx_top: Dim must be 8, 16 or 32");
+  initial
+    assert (Dim == 8 || Dim == 16 || Dim == 32)
+    else $fatal(1, "cmx_top: Dim must be 8, 16 or 32");
 
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      rd_a_req_valid && !rd_a_req_ready |=> rd_a_req_valid && $stable(rd_a_req))
+      rd_a_req_valid && !rd_a_req_ready |=> rd_a_req_valid && $stable(
+      rd_a_req
+  ))
   else $error("cmx_top: read request A withdrawn");
 
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      rd_b_req_valid && !rd_b_req_ready |=> rd_b_req_valid && $stable(rd_b_req))
+      rd_b_req_valid && !rd_b_req_ready |=> rd_b_req_valid && $stable(
+      rd_b_req
+  ))
   else $error("cmx_top: read request B withdrawn");
 
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req))
+      wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+      wr_req
+  ))
   else $error("cmx_top: write request withdrawn");
 
   // A flop whose reset input powers up already low first takes its reset at
@@ -561,6 +571,27 @@ module cmx_top
   assert property (@(posedge clk)
       clocked_q && !rst_n_sync |-> !axil_rsp.aw_ready && !axil_rsp.w_ready && !axil_rsp.ar_ready)
   else $error("cmx_top: register slave ready during reset");
+
+  // Quiet ports after an abort
+  logic abort_quiet_q;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) abort_quiet_q <= 1'b0;
+    else if (enable) abort_quiet_q <= 1'b0;
+    else if (abort_done) abort_quiet_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      (abort_done || abort_quiet_q) && !enable |-> !rd_a_req_valid && !rd_b_req_valid &&
+      !wr_req_valid)
+  else $error("cmx_top: request presented after ABORT_DONE with ENABLE clear");
+
+  assert property (@(posedge clk) disable iff (!rst_n_sync) abort_done |-> !enable)
+  else $error("cmx_top: ABORT_DONE with ENABLE set");
+
+  // The array has no command start of its own, so its drain is checked here
+  assert property (@(posedge clk) disable iff (!rst_n_sync) cmd_start |-> !dr_valid && !wf_launch)
+  else $error("cmx_top: command started with the array still draining");
 `endif
 
 endmodule

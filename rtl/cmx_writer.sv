@@ -345,8 +345,30 @@ module cmx_writer
   else $error("cmx_writer: new write presented during halt");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_start |-> !s1_valid && !r_valid && out_empty && !tile_poison_q)
+      cmd_start |-> !s1_valid && !r_valid && out_empty && !tile_poison_q && !held_q && !tile_done)
   else $error("cmx_writer: state left over at command start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) push_ok |-> out_push_ready)
+  else $error("cmx_writer: push into a full write queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_pop |-> out_valid)
+  else $error("cmx_writer: pop from an empty write queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(flush || cmd_start) |=> suppressed_count >= $past(
+      suppressed_count
+  ))
+  else $error("cmx_writer: suppressed tile count wrapped");
+
+  // Reset checks start after the first edge, when a flop whose reset input
+  // powered up low has taken its reset. The marker needs its initial value.
+  // verilator lint_off PROCASSINIT
+  logic clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  assert property (@(posedge clk) clocked_q && !rst_n |-> !wr_req_valid && !tile_done)
+  else $error("cmx_writer: write or tile completion during reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_full |-> (out_count == 2'(OutDepth)))
   else $error("cmx_writer: write queue count inconsistent");
