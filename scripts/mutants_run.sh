@@ -38,7 +38,9 @@ run_one() {
   case $result in
     0)   echo -e "$id\tsurvived\t$test_name" ;;
     124) echo -e "$id\ttimeout\t$test_name" ;;
-    *)   echo -e "$id\tkilled\t$test_name"
+    *)   caught=$(grep -h -o -m1 '^FAIL [^ :]*' "$tree"/build/dim8/results/*.res \
+                  "$tree"/build/tb/unit/*.res 2>/dev/null | head -n 1 | cut -d' ' -f2)
+         echo -e "$id\tkilled\t$test_name\t${caught:-$test_name}"
          rm -rf "$tree/build" ;;
   esac
 }
