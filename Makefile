@@ -73,7 +73,8 @@ mutants:
 mutants-draw:
 	scripts/mutants_draw.sh dv/mutants.tsv
 
-# One mutant copy: TEST is a unit testbench (unit_*) or the top-level suite
+# One mutant copy: TEST is a unit testbench (unit_*), the top-level suite
+# (mutant_regress) or one DIM 8 test
 MUTANT_SUITE := gemm_single gemm_edge gemm_k1_m33 gemm_b2b gemm_stall.1 gemm_formats \
                 read_errors param_edge validation desc_budget doorbell regs inplace \
                 prefetch_pause abort_stalled abort_sweep conv_rand.1 nan_rows
@@ -89,10 +90,13 @@ mutant-run:
 	@case "$(TEST)" in \
 	  unit_*) $(MAKE) --no-print-directory $(BUILD)/tb/unit/tb_cmx_$(TEST:unit_%=%).res; \
 	          grep -q '^PASS' $(BUILD)/tb/unit/tb_cmx_$(TEST:unit_%=%).res ;; \
-	  *)      for name in $(MUTANT_SUITE); do \
+	  mutant_regress) \
+	          for name in $(MUTANT_SUITE); do \
 	            $(MAKE) --no-print-directory $(BUILD)/dim8/results/$$name.res; \
 	            grep -q '^PASS' $(BUILD)/dim8/results/$$name.res || exit 1; \
 	          done ;; \
+	  *)      $(MAKE) --no-print-directory $(BUILD)/dim8/results/$(TEST).res; \
+	          grep -q '^PASS' $(BUILD)/dim8/results/$(TEST).res ;; \
 	esac
 
 # ----------------------------------------------------------------------------

@@ -27,14 +27,14 @@ the test or run that covers it.
      - high
      - ``in_place`` permits only a GEMM with N at most DIM, equal bases and
        equal strides. Any other overlap is ``BAD_OVERLAP``.
-     - ``inplace_ok``, ``inplace_reject``
+     - ``inplace``
    * - 2
      - Two transpose slots left a read round trip idle at every chunk, so
        only 32 of every 37 cycles were MACs (86.5%) with a 4-cycle read.
      - high
      - Three flop slots, one refilled while two are consumed. B FIFO of 32
        rows.
-     - ``make test-util``
+     - ``util``, ``util_stall`` (``make test-util``)
    * - 3
      - A parameter set was freed when the drain ended, while rows still in
        the post-processing pipeline read it (M = 8, K = 64, N = 1024, FP32
@@ -42,7 +42,7 @@ the test or run that covers it.
      - high
      - The set is freed when the last row of the last-of-column tile leaves
        the last stage that reads it.
-     - ``gemm_wide_n``
+     - ``fp32_wide``, ``param_wide``
    * - 4
      - At DIM 8 every n tile of a row wrote bytes 0 to 7 of beat 0.
      - medium
@@ -56,7 +56,7 @@ the test or run that covers it.
      - medium
      - Fetch ``ceil(valid_cols / 4)`` beats. Count saturations only for
        valid rows and columns.
-     - ``param_at_end``, ``k1_m33_sat``
+     - ``param_edge``, ``err_read_faults``, ``gemm_k1_m33``
    * - 6
      - A malformed descriptor behind a running command, read with a 4-cycle
        stall, reported at 17 cycles.
@@ -64,7 +64,7 @@ the test or run that covers it.
      - The next slot is prefetched and checked while a command runs. A cold
        descriptor is read in the cycle after the doorbell, and its bound is
        stated for an unstalled read.
-     - ``bad_desc_cold``, ``bad_desc_warm``
+     - ``desc_budget``, ``err_precedence``
    * - 7
      - Region ends taken as ``base + rows x stride`` undercounted: M = 1,
        K = 65,536, A = 65,280 passed and wrapped to beat 0. A CONV pixel
@@ -72,7 +72,7 @@ the test or run that covers it.
      - medium
      - ``end = base + (rows - 1) x stride + row_beats`` in at least 40
        bits, and the pixel stride is checked.
-     - ``region_ends``
+     - ``region_edges``, ``region_long_k``, ``conv_region_end``
    * - 8
      - Abort left the drain credit, token FIFOs, transpose slots, B FIFO and
        parameter sets with stale contents, so the next command hung or used
@@ -80,7 +80,7 @@ the test or run that covers it.
      - high
      - One flush pulse after the last response returns all per-command
        state to reset. Acceptance asserts empty FIFOs and full credits.
-     - ``abort_drain``
+     - ``err_abort_points``, ``abort_sweep``
    * - 9
      - Around acceptance, a late validation verdict retired a second status,
        ENABLE stayed set after an abort with no command, and a request
@@ -89,20 +89,21 @@ the test or run that covers it.
      - Abort is a sequencer state with one retire path. Verdicts during the
        abort are dropped, and ``ABORT_DONE`` waits for presented requests,
        open reads and validation.
-     - ``abort_sweep``
+     - ``abort_sweep``, ``err_abort_points``, ``err_abort_retire``
    * - 10
      - ``RING_HEAD`` writes were not checked, so head = 0x40 on an empty
        ring ran 64 stale descriptors.
      - medium
      - A head write is taken only while disabled and idle and only if it
        moves forward and not past the tail.
-     - ``doorbells``
+     - ``doorbell``, ``err_doorbells``
    * - 11
      - A 32-bit per-command NaN count wrapped to zero with stride-0 all-NaN
        operands.
      - low
      - Every counter saturates.
-     - Not built yet (FP8 input screen)
+     - Assertions in ``cmx_csr``, ``cmx_stage_a``, ``cmx_stage_b``,
+       ``cmx_post`` and ``cmx_writer`` (no test reaches 2^32 events)
 
 The reviewers also recomputed budgets that hold: the 54-bit accumulator,
 the descriptor size (188 bits for GEMM and 241 for CONV), the abort time,
@@ -131,7 +132,7 @@ and is settled in the specification.
      - The prefetched descriptor, including a read or a validation in
        flight, is discarded when a command retires with ENABLE clear, and
        the head is read again after ENABLE is set.
-     - ``pause_rewrite``
+     - ``prefetch_pause``, ``err_enable_retire``
    * - 13
      - The abort flush could fire while a stalled request was still
        presented, so its late response met an empty tracker and a full

@@ -959,8 +959,8 @@ open on either port and validation is empty, all per-command state returns
 to its reset state, the running command (if one was accepted) retires as
 ``ABORTED``, and ``ABORT_DONE`` is set in the same cycle as that head
 advance. An abort with no command accepted writes no status and still sets
-``ABORT_DONE``. A command that retires in the cycle the abort is taken keeps
-its own status.
+``ABORT_DONE``. Section 11 gives the outcome of an abort taken while a
+command completes.
 
 From the abort until ``ABORT_DONE`` is set, a write of ``ENABLE = 1`` is
 ignored, including in the write that sets ``ABORT``. Software sets
@@ -989,17 +989,26 @@ listed in the following table.
      - The bit is set
    * - ``ABORT`` and ``ENABLE`` set in one write
      - Abort taken, ``ENABLE`` clear
-   * - Abort taken in the cycle a command retires
-     - That command keeps its status. The prefetched descriptor is not
-       accepted and the abort writes no status.
-   * - Abort taken after a command's last write was presented but before
-       it retired
-     - The command retires as ``ABORTED``, although its results are
+   * - Abort whose handshake completes no later than the cycle a command's
+       last write is accepted
+     - The command retires as ``ABORTED``, although its results may be
        complete
-   * - ``RING_TAIL`` write in the cycle a command retires
+   * - Abort whose handshake completes after that cycle and before the
+       cycle S in which ``RING_HEAD`` and ``INT_STATUS`` first show the
+       command's retirement
+     - The command keeps its own status. The prefetched descriptor is not
+       accepted and the abort writes no status.
+   * - Abort whose handshake completes in cycle S or later
+     - The prefetched descriptor was accepted in the cycle before S and
+       retires as ``ABORTED``
+   * - ``RING_TAIL`` write whose handshake completes in cycle S of a
+       retiring command
      - The check uses the head before the retirement, and both take effect
-   * - ``CTRL`` write clearing ``ENABLE`` in the cycle a command retires
+   * - ``CTRL`` write clearing ``ENABLE`` whose handshake completes before
+       cycle S of a retiring command
      - The prefetched descriptor is discarded
+   * - The same write completing in cycle S or later
+     - The prefetched descriptor was already accepted and runs
    * - Read of a status entry in the cycle it is written
      - Returns the old entry
    * - Register read and write taken in the same cycle

@@ -34,20 +34,22 @@ TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps \
 # Tests are NAME or NAME.SEED, and run with +test=NAME +seed=SEED
 TESTS_DIM8 := regs doorbell coincident \
               fp8_rand.1 fp8_rand.2 fp8_rand.3 fp8_formats fp8_nan_rows float_round \
-              int4_extremes fp32_wide \
+              int4_extremes fp32_wide fp8_maxacc \
               gemm_single gemm_multi gemm_edge gemm_k1_m33 gemm_maxacc gemm_b2b \
               gemm_stall.1 gemm_stall.2 gemm_rand.1 gemm_rand.2 gemm_rand.3 \
-              gemm_formats param_wide conv_rand.1 conv_rand.2 inplace region_edges \
+              gemm_formats param_wide conv_rand.1 conv_rand.2 inplace region_edges region_long_k \
               validation desc_budget read_errors param_edge nan_rows \
               reset_traffic.1 reset_traffic.2 prefetch_pause abort_stalled abort_enable \
               abort_sweep conv_kernels conv_channels conv_strides conv_padding conv_shapes \
               conv_int4 conv_fp8 conv_validation conv_region_end conv_read_error \
-              conv_sweep.1 conv_sweep.2 conv_sweep.3
+              conv_sweep.1 conv_sweep.2 conv_sweep.3 \
+              err_precedence err_read_faults err_abort_points err_doorbells \
+              err_reset_points err_coincident err_counters err_abort_retire err_enable_retire
 TESTS_DIM32 := regs gemm_single gemm_edge gemm_k1_m33 gemm_rand.1 conv_rand.1 inplace \
-               fp8_rand.1 fp8_formats float_round fp8_nan_rows \
+               fp8_rand.1 fp8_formats float_round fp8_nan_rows fp32_wide \
                param_edge validation desc_budget reset_traffic prefetch_pause abort_stalled \
                abort_sweep conv_kernels conv_padding conv_fp8 conv_validation conv_read_error \
-               conv_sweep.1
+               conv_sweep.1 err_precedence err_read_faults err_abort_points err_counters
 TESTS_UTIL  := util util_stall
 
 # Extra plusargs per test

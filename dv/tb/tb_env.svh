@@ -800,6 +800,7 @@ class tb_env #(
   `include "tests_abort.svh"
   `include "tests_util.svh"
   `include "tests_numeric.svh"
+  `include "tests_errors.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -830,6 +831,7 @@ class tb_env #(
       "conv_sweep": test_conv_sweep();
       "inplace": test_inplace();
       "region_edges": test_region_edges();
+      "region_long_k": test_region_long_k();
       "validation": test_validation();
       "desc_budget": test_desc_budget();
       "read_errors": test_read_errors();
@@ -846,8 +848,18 @@ class tb_env #(
       "fp32_wide": test_fp32_wide();
       "float_round": test_float_round();
       "int4_extremes": test_int4_extremes();
+      "fp8_maxacc": test_fp8_maxacc();
       "util": test_util(0);
       "util_stall": test_util(20);
+      "err_precedence": test_err_precedence();
+      "err_read_faults": test_err_read_faults();
+      "err_abort_points": test_err_abort_points();
+      "err_abort_retire": test_err_abort_retire();
+      "err_doorbells": test_err_doorbells();
+      "err_reset_points": test_err_reset_points();
+      "err_coincident": test_err_coincident();
+      "err_enable_retire": test_err_enable_retire();
+      "err_counters": test_err_counters();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

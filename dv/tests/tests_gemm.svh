@@ -439,3 +439,31 @@ task automatic test_region_edges();
   desc.p_base = desc.p_base + 1;
   run_at_end(desc, ST_BAD_REGION);
 endtask
+
+// A rows longer than 1,024 beats, where a short region sum would wrap
+task automatic test_region_long_k();
+  cmx_desc_t desc;
+  engine_start(16'h0000);
+  alloc_range(16'h0040, 16'h8000);
+
+  // K = 65,536 with one row of B reused, ending exactly at the scratchpad end
+  desc = make_gemm(1, Dim, 32);
+  desc.w2.gemm.k = 17'd65536;
+  desc.b_stride  = 12'd0;
+  desc.a_base    = 16'(SpadBeats - 2048);
+  fill_matrix(desc.a_base, 1, 1, 65536, elem_for(IN_I8_I8));
+  run_at_end(desc, -1);
+
+  // one beat past the end, and the region that would wrap to beat 0
+  desc.a_base = desc.a_base + 1;
+  run_at_end(desc, ST_BAD_REGION);
+  desc.a_base = 16'd65280;
+  run_at_end(desc, ST_BAD_REGION);
+
+  // K = 40,000: 1,250 beats, one beat past the end
+  desc.w2.gemm.k = 17'd40000;
+  desc.a_base    = 16'(SpadBeats - 1250 + 1);
+  run_at_end(desc, ST_BAD_REGION);
+  desc.a_base = 16'(SpadBeats - 1250);
+  run_at_end(desc, -1);
+endtask

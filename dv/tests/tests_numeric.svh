@@ -14,13 +14,7 @@ typedef struct {
 } numeric_expect_t;
 
 numeric_expect_t numeric_queue[$];
-bit              numeric_sat_known = 1;
-
-typedef struct {
-  int         bias;
-  int         shift;
-  bit         saturates;
-} round_case_t;
+bit numeric_sat_known = 1;
 
 function automatic bit e4m3_is_nan(input logic [7:0] value);
   return value[6:0] == 7'h7F;
@@ -95,7 +89,7 @@ function automatic void screen_counts(input cmx_desc_t desc, output longint nans
           x = (m % int'(desc.w2.conv.ow)) * int'(desc.conv_stride) - int'(desc.pad_left) +
               kw * int'(desc.dilation);
           if (y >= 0 && y < int'(desc.height) && x >= 0 && x < int'(desc.width)) begin
-            pixel = y * int'(desc.width) + x;
+            pixel        = y * int'(desc.width) + x;
             a_nans       = a_nans + pixel_nans[pixel];
             a_subnormals = a_subnormals + pixel_subnormals[pixel];
           end
@@ -128,7 +122,7 @@ endfunction
 
 // Compares the entries and counters with the counts of the test itself
 task automatic check_numeric();
-  logic   [31:0] word[4];
+  logic   [31:0] word           [4];
   logic   [ 7:0] flags;
   logic   [ 7:0] flags_expected;
   logic   [31:0] value;
@@ -181,8 +175,9 @@ task automatic check_numeric();
     if (longint'(value) != saturations)
       fail($sformatf("CNT_SATURATIONS is %0d, expected %0d", value, saturations));
   end
-  result_note = $sformatf(" nans=%0d subnormals=%0d saturations=%0d%s", nans, subnormals,
-                          saturations, numeric_sat_known ? "" : "+");
+  result_note =
+      $sformatf(" nans=%0d subnormals=%0d saturations=%0d", nans, subnormals, saturations);
+  if (!numeric_sat_known) result_note = {result_note, "+"};
   numeric_queue.delete();
 endtask
 
@@ -212,7 +207,7 @@ endfunction
 
 // Scale and shift that bring typical sums into the range of the output
 function automatic void fp8_params(input cmx_desc_t desc);
-  param_t params[];
+  param_t params     [];
   int     scale_bits;
   int     shift;
   params = new[desc.n];
@@ -256,16 +251,36 @@ function automatic cmx_desc_t fp8_conv(input int unsigned out_fmt, input bit zer
                                        input int unsigned nan_pm);
   cmx_desc_t desc;
   desc = make_conv(
-      $urandom_range(9, 2),
-      $urandom_range(9, 2),
-      $urandom_range(40, 1),
-      $urandom_range(2 * Dim + 3, 1),
-      $urandom_range(3, 1),
-      $urandom_range(3, 1),
-      $urandom_range(2, 1),
-      $urandom_range(2, 1),
-      $urandom_range(2, 0),
-      $urandom_range(2, 0),
+      $urandom_range(
+          9, 2
+      ),
+      $urandom_range(
+          9, 2
+      ),
+      $urandom_range(
+          40, 1
+      ),
+      $urandom_range(
+          2 * Dim + 3, 1
+      ),
+      $urandom_range(
+          3, 1
+      ),
+      $urandom_range(
+          3, 1
+      ),
+      $urandom_range(
+          2, 1
+      ),
+      $urandom_range(
+          2, 1
+      ),
+      $urandom_range(
+          2, 0
+      ),
+      $urandom_range(
+          2, 0
+      ),
       IN_E4_E4,
       out_fmt
   );
@@ -290,13 +305,17 @@ task automatic test_fp8_rand();
   axil_gap_max = 6;
   for (int i = 0; i < 16; i++) begin
     if (i % 4 == 0) random_traffic();
-    case ($urandom_range(3, 0))
+    case ($urandom_range(
+        3, 0
+    ))
       0: nan_pm = 0;
       1: nan_pm = 1;
       2: nan_pm = 8;
       default: nan_pm = 40;
     endcase
-    case ($urandom_range(4, 0))
+    case ($urandom_range(
+        4, 0
+    ))
       0: k = $urandom_range(4, 1);
       1: k = 32 * $urandom_range(4, 1) + $urandom_range(2, 0) - 1;
       default: k = $urandom_range(200, 1);
@@ -328,10 +347,40 @@ task automatic test_fp8_formats();
         desc = make_gemm(edge_size(3), edge_size(3), $urandom_range(150, 1), in_fmt, out_fmt);
         random_clamps(desc);
         submit_numeric(desc);
-        desc = make_conv($urandom_range(9, 2), $urandom_range(9, 2), $urandom_range(40, 1),
-                         edge_size(2), $urandom_range(3, 1), $urandom_range(3, 1),
-                         $urandom_range(2, 1), $urandom_range(2, 1), $urandom_range(2, 0),
-                         $urandom_range(2, 0), in_fmt, out_fmt);
+        desc = make_conv(
+            $urandom_range(
+                9, 2
+            ),
+            $urandom_range(
+                9, 2
+            ),
+            $urandom_range(
+                40, 1
+            ),
+            edge_size(
+                2
+            ),
+            $urandom_range(
+                3, 1
+            ),
+            $urandom_range(
+                3, 1
+            ),
+            $urandom_range(
+                2, 1
+            ),
+            $urandom_range(
+                2, 1
+            ),
+            $urandom_range(
+                2, 0
+            ),
+            $urandom_range(
+                2, 0
+            ),
+            in_fmt,
+            out_fmt
+        );
         submit_numeric(desc);
       end
     end
@@ -358,15 +407,15 @@ endtask
 // Rows and columns of NaNs
 // ============================================================================
 task automatic test_fp8_nan_rows();
-  cmx_desc_t desc;
-  int        out_fmts[] = '{OUT_I8, OUT_FP32};
+  cmx_desc_t   desc;
+  int          out_fmts[] = '{OUT_I8, OUT_FP32};
   int unsigned row;
   engine_start(16'h0000);
   for (int policy = 0; policy < 2; policy++) begin
     foreach (out_fmts[i]) begin
       // one A row of NaNs across several beats, on an edge tile
       desc = fp8_gemm(Dim + 3, 2 * Dim + 1, 100, out_fmts[i], 1'(policy), 0);
-      row = $urandom_range(Dim + 2, 0);
+      row  = $urandom_range(Dim + 2, 0);
       set_row(desc.a_base, desc.a_stride, row, 100, (i % 2 == 0) ? 8'h7F : 8'hFF);
       submit_numeric(desc);
 
@@ -386,10 +435,56 @@ endtask
 // ============================================================================
 // Rounding, ties, subnormals and E4M3 saturation
 // ============================================================================
-// Each case is the value bias x 2^-shift in output units
+typedef struct {
+  int bias;
+  int shift;
+  bit saturates;
+} round_case_t;
+
+// INT8 saturation is computed, because [-128, 127] is not symmetric under a
+// negative scale
+function automatic bit int8_saturates(input int bias, input shortint scale,
+                                      input logic [5:0] shift);
+  longint product;
+  longint floor;
+  longint remainder;
+  longint half;
+  longint result;
+  product = longint'(bias) * longint'(scale);
+  floor   = product >>> shift;
+  result  = floor;
+  if (shift != 0) begin
+    remainder = product - (floor <<< shift);
+    half      = longint'(1) <<< (shift - 1);
+    if (remainder > half || (remainder == half && floor[0])) result = floor + 1;
+  end
+  return result > 127 || result < -128;
+endfunction
+
+// Each case is the value bias x 2^-shift in output units. The cases with a
+// low bit below a tie catch a conversion that rounds twice.
 function automatic void round_cases(input int unsigned out_fmt, output round_case_t cases[$]);
   cases.delete();
   case (out_fmt)
+    OUT_I8: begin
+      cases.push_back('{5, 1, 0});
+      cases.push_back('{7, 1, 0});
+      cases.push_back('{-5, 1, 0});
+      cases.push_back('{-7, 1, 0});
+      cases.push_back('{127, 0, 0});
+      cases.push_back('{128, 0, 1});
+      cases.push_back('{253, 1, 0});
+      cases.push_back('{255, 1, 1});
+      cases.push_back('{-256, 1, 0});
+      cases.push_back('{-257, 1, 0});
+      cases.push_back('{-259, 1, 1});
+      cases.push_back('{(1 << 20) - 1, 20, 0});
+      cases.push_back('{3 << 19, 20, 0});
+      cases.push_back('{32'h7FFF_FFFF, 25, 0});
+      cases.push_back('{32'h7FFF_FFFF, 24, 1});
+      cases.push_back('{32'h8000_0000, 24, 0});
+      cases.push_back('{32'h8000_0000, 23, 1});
+    end
     OUT_E4M3: begin
       cases.push_back('{448, 0, 0});
       cases.push_back('{456, 0, 0});
@@ -419,6 +514,12 @@ function automatic void round_cases(input int unsigned out_fmt, output round_cas
       cases.push_back('{-15, 10, 0});
       cases.push_back('{0, 0, 0});
       cases.push_back('{1, 30, 0});
+      cases.push_back('{(1 << 30) + (1 << 26), 30, 0});
+      cases.push_back('{(1 << 30) + (1 << 26) + 1, 30, 0});
+      cases.push_back('{(1 << 30) + (3 << 26), 30, 0});
+      cases.push_back('{(1 << 30) + (1 << 26) + 1, 36, 0});
+      cases.push_back('{(1 << 30) + 1, 40, 0});
+      cases.push_back('{-(1 << 30) - 1, 40, 0});
     end
     OUT_BF16: begin
       cases.push_back('{255, 0, 0});
@@ -436,6 +537,9 @@ function automatic void round_cases(input int unsigned out_fmt, output round_cas
       cases.push_back('{32'h7FFF_FFFF, 4, 0});
       cases.push_back('{32'h8000_0000, 4, 0});
       cases.push_back('{0, 0, 0});
+      cases.push_back('{(1 << 30) + (1 << 22), 30, 0});
+      cases.push_back('{(1 << 30) + (1 << 22) + 1, 30, 0});
+      cases.push_back('{-(1 << 30) - (1 << 22) - 1, 55, 0});
     end
     default: begin
       cases.push_back('{(1 << 24) + 1, 0, 0});
@@ -452,17 +556,21 @@ function automatic void round_cases(input int unsigned out_fmt, output round_cas
       cases.push_back('{1, 63, 0});
       cases.push_back('{-3, 63, 0});
       cases.push_back('{0, 0, 0});
+      cases.push_back('{(1 << 30) + (1 << 6), 63, 0});
+      cases.push_back('{(1 << 30) + (1 << 6) + 1, 63, 0});
+      cases.push_back('{(1 << 30) + (3 << 6), 63, 0});
     end
   endcase
 endfunction
 
 // Operands give a zero sum, so each column converts its own bias. E4M3
-// inputs use a scale of 2^14, and the shift drops by 4 to undo the 2^-18 LSB.
+// inputs use a scale of 2^14. For float outputs the shift then drops by 4 to
+// undo the 2^-18 LSB, and for INT8 it grows by 14 to undo the scale.
 task automatic test_float_round();
   cmx_desc_t   desc;
-  round_case_t cases       [$];
-  param_t      params      [];
-  int          out_fmts    [] = '{OUT_E4M3, OUT_BF16, OUT_FP32};
+  round_case_t cases      [                                           $];
+  param_t      params     [                                          ];
+  int          out_fmts   [] = '{OUT_I8, OUT_E4M3, OUT_BF16, OUT_FP32};
   int unsigned saturating;
   engine_start(16'h0000);
 
@@ -482,13 +590,17 @@ task automatic test_float_round();
         params[i].shift = 6'(cases[i].shift);
         params[i].scale = (variant < 2) ? 16'sd1 : 16'sd16384;
         if (variant % 2 == 1) params[i].scale = -params[i].scale;
-        if (variant >= 2 && cases[i].shift >= 4) begin
+        if (variant >= 2 && out_fmts[f] == OUT_I8) begin
+          params[i].shift = 6'(cases[i].shift + 14);
+        end else if (variant >= 2 && cases[i].shift >= 4) begin
           params[i].shift = 6'(cases[i].shift - 4);
         end else if (variant >= 2) begin
           params[i].bias  = cases[i].bias <<< (4 - cases[i].shift);
           params[i].shift = 6'd0;
         end
-        saturating += cases[i].saturates;
+        if (out_fmts[f] == OUT_I8)
+          saturating += int8_saturates(params[i].bias, params[i].scale, params[i].shift);
+        else saturating += cases[i].saturates;
       end
       poke_params(desc.p_base, params);
       submit_numeric(desc, longint'(saturating) * desc.m);
@@ -504,27 +616,27 @@ endtask
 // 7, alternating along K and random nibbles.
 function automatic cmx_desc_t int4_extreme(input int unsigned k, input bit b_shared,
                                            input int unsigned out_fmt);
-  cmx_desc_t   desc;
-  beat_t       data;
-  logic  [3:0] nibble;
-  param_t      params [];
-  int          shift;
+  cmx_desc_t       desc;
+  beat_t           data;
+  logic      [3:0] nibble;
+  param_t          params [];
+  int              shift;
 
   // built by hand, because a K of 65,536 only fits with a B stride of zero
-  desc            = '0;
-  desc.opcode     = OP_GEMM;
-  desc.in_fmt     = IN_I8_I4;
-  desc.out_fmt    = 2'(out_fmt);
-  desc.m          = 13'd4;
-  desc.n          = 13'(Dim + 3);
-  desc.w2.gemm.k  = 17'(k);
-  desc.a_stride   = 12'(a_row_beats(desc));
-  desc.b_stride   = b_shared ? 12'd0 : 12'd1;
-  desc.c_stride   = 12'(c_row_beats(desc));
-  desc.a_base     = 16'(alloc(a_end(desc)));
-  desc.b_base     = 16'(alloc(b_end(desc)));
-  desc.c_base     = 16'(alloc(c_end(desc)));
-  desc.p_base     = 16'(alloc(p_beats(desc)));
+  desc           = '0;
+  desc.opcode    = OP_GEMM;
+  desc.in_fmt    = IN_I8_I4;
+  desc.out_fmt   = 2'(out_fmt);
+  desc.m         = 13'd4;
+  desc.n         = 13'(Dim + 3);
+  desc.w2.gemm.k = 17'(k);
+  desc.a_stride  = 12'(a_row_beats(desc));
+  desc.b_stride  = b_shared ? 12'd0 : 12'd1;
+  desc.c_stride  = 12'(c_row_beats(desc));
+  desc.a_base    = 16'(alloc(a_end(desc)));
+  desc.b_base    = 16'(alloc(b_end(desc)));
+  desc.c_base    = 16'(alloc(c_end(desc)));
+  desc.p_base    = 16'(alloc(p_beats(desc)));
   poke_random(desc.c_base, c_end(desc) - desc.c_base);
   for (int r = 0; r < 4; r++) begin
     for (longint c = 0; c < a_row_beats(desc); c++) begin
@@ -553,13 +665,14 @@ function automatic cmx_desc_t int4_extreme(input int unsigned k, input bit b_sha
     cmx_spad_poke(int'(desc.b_base + row * desc.b_stride), data);
   end
 
-  // half of the INT8 columns saturate, the rest are scaled into range
+  // INT8 shifts undo the scale, and in odd columns also the width of the sum
   params = new[desc.n];
   foreach (params[i]) begin
     shift = (i % 2 == 0) ? 0 : 10 + clog2_int(k) + $urandom_range(3, 0);
     params[i].bias = (i % 3 == 0) ? 32'h7FFF_FFFF : (i % 3 == 1) ? 32'h8000_0000 : 0;
     params[i].scale = (i % 4 < 2) ? 16'sd1 : -16'sd32768;
-    params[i].shift = 6'((out_fmt == OUT_I8) ? shift + ((i % 4 < 2) ? 0 : 15) : $urandom_range(40, 0));
+    params[i].shift =
+        6'((out_fmt == OUT_I8) ? shift + ((i % 4 < 2) ? 0 : 15) : $urandom_range(40, 0));
   end
   poke_params(desc.p_base, params);
   return desc;
@@ -571,5 +684,61 @@ task automatic test_int4_extremes();
   for (int out_fmt = 0; out_fmt < 4; out_fmt++) submit_numeric(int4_extreme(4096, 0, out_fmt));
   submit_numeric(int4_extreme(65536, 1, OUT_I8));
   submit_numeric(int4_extreme(65536, 1, OUT_FP32));
+  check_numeric();
+endtask
+
+// ============================================================================
+// Largest E4M3 sums
+// ============================================================================
+// 448 x 448 over K = 65,536 is 49 x 2^46 LSB, near the top of the
+// accumulator. Even columns convert it unshifted and saturate in INT8 and
+// E4M3. Odd columns shift by 46, which brings INT8 back to +-49.
+task automatic test_fp8_maxacc();
+  cmx_desc_t desc;
+  elem_t     top;
+  beat_t     data;
+  param_t    params      [];
+  int        out_fmts    [] = '{OUT_I8, OUT_E4M3, OUT_BF16, OUT_FP32};
+  longint    saturations;
+  engine_start(16'h0000);
+  top.kind   = ELEM_CONST;
+  top.value  = 8'h7E;
+  top.nan_pm = 0;
+  top.sub_pm = 0;
+
+  foreach (out_fmts[f]) begin
+    desc            = '0;
+    desc.opcode     = OP_GEMM;
+    desc.in_fmt     = IN_E4_E4;
+    desc.out_fmt    = 2'(out_fmts[f]);
+    desc.nan_policy = 1'(f % 2);
+    desc.m          = 13'(Dim - 1);
+    desc.n          = 13'(Dim);
+    desc.w2.gemm.k  = 17'd65536;
+    desc.a_stride   = 12'd0;
+    desc.b_stride   = 12'd0;
+    desc.c_stride   = 12'(c_row_beats(desc));
+    desc.a_base     = 16'(alloc(a_end(desc)));
+    desc.b_base     = 16'(alloc(b_end(desc)));
+    desc.c_base     = 16'(alloc(c_end(desc)));
+    desc.p_base     = 16'(alloc(p_beats(desc)));
+    fill_matrix(desc.a_base, 1, 0, 65536, top);
+    data = random_beat();
+    for (int n = 0; n < int'(desc.n); n++) data[8*n+:8] = (n % 4 < 2) ? 8'h7E : 8'hFE;
+    cmx_spad_poke(int'(desc.b_base), data);
+    poke_random(desc.c_base, c_end(desc) - desc.c_base);
+
+    params = new[desc.n];
+    foreach (params[i]) begin
+      params[i].bias  = (i % 3 == 0) ? 32'h7FFF_FFFF : (i % 3 == 1) ? 32'h8000_0000 : 0;
+      params[i].scale = (i % 5 == 0) ? -16'sd1 : 16'sd1;
+      params[i].shift = (i % 2 == 0) ? 6'd0 : 6'd46;
+    end
+    poke_params(desc.p_base, params);
+    saturations = 0;
+    if (out_fmts[f] == OUT_I8 || out_fmts[f] == OUT_E4M3)
+      saturations = longint'(desc.m) * ((desc.n + 1) / 2);
+    submit_numeric(desc, saturations);
+  end
   check_numeric();
 endtask
