@@ -9,6 +9,7 @@ rtl/cmx_seq.sv
 rtl/cmx_agen_a.sv
 rtl/cmx_agen_b.sv
 rtl/cmx_screen.sv
+rtl/cmx_screen_count.sv
 rtl/cmx_stage_a.sv
 rtl/cmx_stage_b.sv
 rtl/cmx_feed.sv

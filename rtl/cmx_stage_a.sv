@@ -269,47 +269,24 @@ module cmx_stage_a #(
   // --------------------------------------------------------------------------
   // Screen counters
   // --------------------------------------------------------------------------
-  logic                      tally_valid;
-  logic [LaneCountWidth-1:0] tally_nans;
-  logic [LaneCountWidth-1:0] tally_subnormals;
-  logic                      tally_zeroed;
+  logic screen_pending;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tally_valid <= 1'b0;
-    else if (flush) tally_valid <= 1'b0;
-    else tally_valid <= beat_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_valid) begin
-      tally_nans       <= beat_nans;
-      tally_subnormals <= beat_subnormals;
-      tally_zeroed     <= beat_zeroed;
-    end
-  end
-
-  function automatic logic [31:0] add_saturate(input logic [31:0] count,
-                                               input logic [LaneCountWidth-1:0] step);
-    logic [32:0] sum;
-    sum = {1'b0, count} + 33'(step);
-    return sum[32] ? '1 : sum[31:0];
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nan_count       <= '0;
-      subnormal_count <= '0;
-      nan_zeroed      <= 1'b0;
-    end else if (flush || cmd_start) begin
-      nan_count       <= '0;
-      subnormal_count <= '0;
-      nan_zeroed      <= 1'b0;
-    end else if (tally_valid) begin
-      nan_count       <= add_saturate(nan_count, tally_nans);
-      subnormal_count <= add_saturate(subnormal_count, tally_subnormals);
-      nan_zeroed      <= nan_zeroed || tally_zeroed;
-    end
-  end
+  cmx_screen_count #(
+      .Lanes(BeatBytes)
+  ) u_screen_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .cmd_start      (cmd_start),
+      .beat_valid     (beat_valid),
+      .beat_nans      (beat_nans),
+      .beat_subnormals(beat_subnormals),
+      .beat_zeroed    (beat_zeroed),
+      .nan_count      (nan_count),
+      .subnormal_count(subnormal_count),
+      .nan_zeroed     (nan_zeroed),
+      .pending        (screen_pending)
+  );
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -357,7 +334,7 @@ module cmx_stage_a #(
   else $error("cmx_stage_a: column withdrawn or changed");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cmd_start |-> track_empty && track_count == '0 && !beat_valid && !tally_valid
+                   cmd_start |-> track_empty && track_count == '0 && !beat_valid && !screen_pending
                    && row_written == '0 && slot_poison == '0 && col == '0 && !slot_free)
   else $error("cmx_stage_a: command started with staging not empty");
 

@@ -12,7 +12,7 @@ count=${2:-30}
 seed=${MUTANT_SEED:-coot-mxe-mutants}
 
 control="cmx_seq cmx_csr cmx_rd_mux cmx_agen_a cmx_agen_b cmx_feed cmx_writer cmx_fifo"
-datapath="cmx_desc_check cmx_stage_a cmx_stage_b cmx_screen cmx_pe cmx_pe_array cmx_post cmx_post_lane"
+datapath="cmx_desc_check cmx_stage_a cmx_stage_b cmx_screen cmx_screen_count cmx_pe cmx_pe_array cmx_post cmx_post_lane"
 
 # Candidate lines: logic before the assertion section, no comments
 candidates() {
