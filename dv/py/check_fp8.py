@@ -9,7 +9,7 @@ from fractions import Fraction
 import ml_dtypes
 import numpy as np
 
-from check_int import Exec, decode, read_trace
+from check_int import decode, retired_commands
 
 SPAD_BYTES = 65536 * 32
 OP_GEMM = 1
@@ -321,23 +321,14 @@ def main():
     args = parser.parse_args()
     check_encodings()
 
-    passed = failed = skipped = 0
-    pending = {}
-    for event in read_trace(args.trace):
-        if isinstance(event, Exec):
-            if event.slot in pending:
-                skipped += 1
-            pending[event.slot] = event
-            continue
-
-        record = pending.pop(event.slot, None)
-        if record is None:
-            continue
+    passed = failed = 0
+    tally = {"skipped": 0}
+    for record, event in retired_commands(args.trace, tally):
         d = decode(record.words)
         if not selected(d):
             continue
         if record.code != 0 or event.code not in (-1, 0):
-            skipped += 1
+            tally["skipped"] += 1
             continue
         problems = check_command(record, event)
         if problems:
@@ -352,7 +343,7 @@ def main():
         else:
             passed += 1
 
-    print(f"{passed} passed, {failed} failed, {skipped} skipped")
+    print(f"{passed} passed, {failed} failed, {tally['skipped']} skipped")
     return 1 if failed else 0
 
 

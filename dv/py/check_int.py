@@ -233,23 +233,33 @@ def check_command(record, retire):
     return problems
 
 
+def retired_commands(path, tally):
+    """Yields each executed command of a trace with its retirement, in order.
+
+    A slot executed again before it retired adds one to tally["skipped"], and
+    tally["unretired"] is left holding the commands that never retired.
+    """
+    pending = {}
+    for event in read_trace(path):
+        if isinstance(event, Exec):
+            if event.slot in pending:
+                tally["skipped"] += 1
+            pending[event.slot] = event
+            continue
+        record = pending.pop(event.slot, None)
+        if record is not None:
+            yield record, event
+    tally["unretired"] = len(pending)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check integer commands of a model trace.")
     parser.add_argument("trace")
     args = parser.parse_args()
 
-    passed = failed = skipped = 0
-    pending = {}
-    for event in read_trace(args.trace):
-        if isinstance(event, Exec):
-            if event.slot in pending:
-                skipped += 1
-            pending[event.slot] = event
-            continue
-
-        record = pending.pop(event.slot, None)
-        if record is None:
-            continue
+    passed = failed = 0
+    tally = {"skipped": 0}
+    for record, event in retired_commands(args.trace, tally):
         d = decode(record.words)
         if (
             record.code != 0
@@ -257,7 +267,7 @@ def main():
             or d["in_fmt"] not in (IN_I8_I8, IN_I8_I4)
             or d["out_fmt"] != OUT_I8
         ):
-            skipped += 1
+            tally["skipped"] += 1
             continue
         problems = check_command(record, event)
         if problems:
@@ -269,7 +279,7 @@ def main():
         else:
             passed += 1
 
-    skipped += len(pending)
+    skipped = tally["skipped"] + tally["unretired"]
     print(f"{passed} passed, {failed} failed, {skipped} skipped")
     return 1 if failed or passed == 0 else 0
 
