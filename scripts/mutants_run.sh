@@ -49,16 +49,29 @@ export out root table limit
 
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort -n | tee "$out/results.tsv"
 
-waived=$(grep -v '^#' "$table" | awk -F'\t' '$7 ~ /^waived/ {print $1}')
+# A survivor passes only when the table waives it with a reason or marks it
+# equivalent and its proof passes now.
 bad=0
 while IFS=$'\t' read -r id state _; do
-  case $state in
-    killed) ;;
-    *) if ! grep -qx "$id" <<< "$waived"; then bad=$((bad + 1)); fi ;;
+  [ "$state" = killed ] && continue
+  note=$(awk -F'\t' -v id="$id" '$1 == id {print $7}' "$table")
+  case $note in
+    waived:*)
+      echo "mutant $id: $state, $note" ;;
+    equivalent:*)
+      if "$root/scripts/mutants_prove.sh" "$id" > "$out/prove_$id.log" 2>&1; then
+        echo "mutant $id: $state, proved equivalent"
+      else
+        echo "mutant $id: $state, equivalence proof failed (see $out/prove_$id.log)"
+        bad=$((bad + 1))
+      fi ;;
+    *)
+      echo "mutant $id: $state"
+      bad=$((bad + 1)) ;;
   esac
 done < "$out/results.tsv"
 
 killed=$(grep -c $'\tkilled' "$out/results.tsv" || true)
 total=$(wc -l < "$out/results.tsv")
-echo "mutants: $killed of $total killed, $bad not killed and not waived"
+echo "mutants: $killed of $total killed, $bad neither killed, proved equivalent nor waived"
 [ "$bad" -eq 0 ]

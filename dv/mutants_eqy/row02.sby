@@ -3,9 +3,10 @@
 # ============================================================================
 [options]
 mode prove
+depth 2
 
 [engines]
-abc scorr; dc2; pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS cmx_pkg.sv cmx_fifo.sv gold.sv gate.sv miter.sv --top miter
@@ -104,7 +105,43 @@ module miter
 
   always_comb assert (gold_out == gate_out);
 
-  // The flops may differ only while no walk is active
-  always_comb assert (!u_gold.gen_active || u_gold.chunk_first == u_gate.chunk_first);
+  // Inductive strengthening: chunk_first may differ only while no walk is
+  // active, and every other flop is equal.
+  always_comb begin
+    assert (!u_gold.gen_active || u_gold.chunk_first == u_gate.chunk_first);
+    assert (u_gold.prep_valid == u_gate.prep_valid);
+    assert (u_gold.prep_first_col == u_gate.prep_first_col);
+    assert (u_gold.prep_rows == u_gate.prep_rows);
+    assert (u_gold.prep_m0 == u_gate.prep_m0);
+    assert (u_gold.row_pitch_q == u_gate.row_pitch_q);
+    assert (u_gold.x_step_q == u_gate.x_step_q);
+    assert (u_gold.dil_s_q == u_gate.dil_s_q);
+    assert (u_gold.pad_left_s_q == u_gate.pad_left_s_q);
+    assert (u_gold.y_step_q == u_gate.y_step_q);
+    assert (u_gold.dil_pitch_q == u_gate.dil_pitch_q);
+    assert (u_gold.pad_top_pitch_q == u_gate.pad_top_pitch_q);
+    assert (u_gold.pad_left_s_qq == u_gate.pad_left_s_qq);
+    assert (u_gold.start_addr_q == u_gate.start_addr_q);
+    assert (u_gold.chunk_next == u_gate.chunk_next);
+    assert (u_gold.chunk_origin == u_gate.chunk_origin);
+    assert (u_gold.x_wrap_next == u_gate.x_wrap_next);
+    assert (u_gold.gen_active == u_gate.gen_active);
+    assert (u_gold.tile_rows == u_gate.tile_rows);
+    assert (u_gold.row == u_gate.row);
+    assert (u_gold.walk == u_gate.walk);
+    assert (u_gold.tile_origin == u_gate.tile_origin);
+    assert (u_gold.tile_next == u_gate.tile_next);
+    assert (u_gold.chunk == u_gate.chunk);
+    assert (u_gold.x_wrap == u_gate.x_wrap);
+    assert (u_gold.slot == u_gate.slot);
+    assert (u_gold.slot_next == u_gate.slot_next);
+    assert (u_gold.credit == u_gate.credit);
+    assert (u_gold.presented == u_gate.presented);
+    assert (u_gold.u_out_fifo.wr_ptr == u_gate.u_out_fifo.wr_ptr);
+    assert (u_gold.u_out_fifo.rd_ptr == u_gate.u_out_fifo.rd_ptr);
+    assert (u_gold.u_out_fifo.fill == u_gate.u_out_fifo.fill);
+    assert (u_gold.u_out_fifo.mem[0] == u_gate.u_out_fifo.mem[0]);
+    assert (u_gold.u_out_fifo.mem[1] == u_gate.u_out_fifo.mem[1]);
+  end
 
 endmodule

@@ -1,0 +1,115 @@
+# Coot-MXE
+
+Coot-MXE is a 32 x 32 output-stationary matrix engine with its own command
+sequencer, written in SystemVerilog. It runs INT8 x INT8, INT8 x INT4 and FP8
+E4M3 x E4M3 matrix multiplication and implicit-GEMM convolution with exact
+accumulation, fed from a 2 MiB scratchpad through two 256-bit read ports, and
+writes requantized results through one 256-bit write port. Software drives it
+through a 64-entry command ring and a 32-bit AXI4-Lite register slave.
+
+```
+ AXI4-Lite --> cmx_csr <--> cmx_seq --tile tokens--> cmx_agen_a --> cmx_rd_mux --> read port A
+                  |             |  \                                 (descriptor reads share it)
+                 irq            |   +--------------> cmx_agen_b --> cmx_rd_mux --> read port B
+                                |
+                                |   rsp A --> cmx_stage_a (mask, screen, transpose) --+
+                                |   rsp B --> cmx_stage_b (slice, unpack, screen) ----+--> cmx_feed
+                                |                                                          (launch, skew)
+                                |                                                              |
+                                +--tile tokens--> cmx_post <-- drain -- cmx_pe_array <--------+
+                                                     |
+                                                     +--> cmx_writer --> write port
+```
+
+## Features
+
+- DIM x DIM array (DIM = 32, or 8 for the layout configuration, set by the
+  `Dim` parameter of `cmx_top`); each PE has separate multiply, align and
+  accumulate stages, a 54-bit exact accumulator, a NaN sticky bit and a
+  shadow register, so one tile drains while the next computes.
+- Command ring of 64 descriptors with head and tail doorbells, descriptor
+  prefetch, fixed-latency validation of every field with a precedence order,
+  per-command status table, interrupt causes and saturating counters.
+- GEMM up to M, N = 4,096 and K = 65,536; implicit-GEMM convolution with
+  kernels up to 7 x 7, stride and dilation 1 to 4 and padding 0 to 7.
+- INT8, INT4 (packed B) and E4M3 inputs with an input screen that counts NaNs
+  and subnormals and applies the NaN policy.
+- Post-processing with per-channel INT32 bias, 16-bit scale, right shift with
+  round-half-to-even, clamp bounds and saturating conversion to INT8, E4M3,
+  BF16 or FP32 with saturation counts.
+- Read errors suppress only the tiles they touch, abort returns to idle within
+  a bounded time, and reset is synchronized on release.
+
+The external behaviour is specified in `doc/interface.rst`, the unit
+contracts in `doc/microarchitecture.rst`, and the review findings with the
+tests that cover them in `doc/design_review.rst`. Software uses
+`sw/cmx_regs.h`.
+
+## Repository
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | RTL, file list `cmx.f`, Verilator waivers `lint.vlt` |
+| `dv/` | Testbench (`tb/`), tests (`tests/`), unit testbenches (`unit/`), C reference model (`model/`), NumPy and FP8 checkers (`py/`), mutant table |
+| `doc/` | Specification, microarchitecture, design review |
+| `syn/` | ASAP7 flow configuration and constraints |
+| `sw/` | Register header |
+| `scripts/` | Mutant and flow scripts |
+
+## Use
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11
+with NumPy, and for `make synth` and `make pnr` the OpenROAD flow with ASAP7.
+
+| Command | What it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the DIM 32 and DIM 8 builds |
+| `make elab` | Yosys elaboration of both builds, failing on a latch, combinational loop, undriven or multiply driven net |
+| `make test` | Unit testbenches, model self-test and the top-level suite at DIM 8 and a DIM 32 subset |
+| `make test-util` | Utilization targets at DIM 32 |
+| `make mutants` | Deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
+| `make synth`, `make pnr` | ASAP7 synthesis and timing, and DIM 8 place and route (outside CI) |
+
+The test command is `make test`. CI runs `.ci/run`.
+
+## Measured results
+
+The figures below were measured with the make target named in each row.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| MAC utilization, two INT8 GEMMs M = N = 256, K = 1,024, DIM 32, stall-free | at least 90% | 99.70% | `make test-util` (`util`) |
+| The same with 20% random read stalls | at least 70% | 79.27% | `make test-util` (`util_stall`) |
+| Malformed descriptor, empty ring, doorbell to status | at most 16 cycles | 16 cycles | `make test` (`desc_budget`, `err_precedence`) |
+| Malformed descriptor behind a running command | at most 16 cycles | at most 3 cycles | `make test` (`desc_budget`, `err_precedence`) |
+| Abort to `ABORT_DONE` under traffic | at most 300 cycles | at most 14 cycles | `make test` (`abort_sweep`) |
+| Top-level, unit and model tests | all pass | 95 passed, 0 failed | `make test` |
+| DIM 8 synthesis, slow corner, 400 MHz | no negative slack | 366,975 cells, 48,502 um2, worst slack +178.9 ps | `make synth` |
+
+`syn/README.rst` gives the synthesis and layout figures in full.
+
+## Verification
+
+The testbench (`dv/tb`) drives the ring and the registers, serves both read
+ports from a scratchpad model with random stalls and injected read errors,
+applies random write backpressure, and checks every status entry and every
+written byte against the C reference model (`dv/model`) over DPI-C. Every
+integer result is also recomputed by NumPy (`dv/py/check_int.py`), and every
+FP8-input or float-output result by exact rationals rounded once
+(`dv/py/check_fp8.py`, with ml-dtypes decoding E4M3). Tests start from random
+initial state with assertions on. The PE array and the post-processing lane
+have unit testbenches of their own (`dv/unit`).
+
+The mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, one line
+each, drawn across the units. `make mutants` applies each to a copy and runs
+its test: 24 are caught by a test, 4 are proved equivalent to the design
+(`dv/mutants_eqy`), and 2 are waived with the reason given in the table.
+
+## Known issues
+
+| Item | Reason |
+| --- | --- |
+| Coverage and formal targets | Not built yet |
+| Gate-level test of the synthesized netlist and the X check in Icarus | Not run yet |
+| Counter saturation at 2^32 | Checked by assertions only, because no test reaches 2^32 events |
+| Mutant rows 8 and 24 | Waived as equivalent without a proof (reasons in `dv/mutants.tsv`) |
