@@ -9,7 +9,7 @@ from fractions import Fraction
 import ml_dtypes
 import numpy as np
 
-from check_int import decode, retired_commands
+from check_int import decode, retired_commands, stray_writes
 
 SPAD_BYTES = 65536 * 32
 OP_GEMM = 1
@@ -301,14 +301,7 @@ def check_command(record, retire):
     if len(elements) > 8:
         problems.append(f"{len(elements)} elements differ")
 
-    unchanged[index] = seen[index]
-    stray = np.flatnonzero(seen != unchanged)
-    for offset in stray[:4]:
-        problems.append(
-            f"byte {offset % 32} of beat {c_lo + offset // 32:#06x} outside the elements "
-            f"changed from {unchanged[offset]:#04x} to {seen[offset]:#04x}"
-        )
-    return problems
+    return problems + stray_writes(seen, unchanged, index, c_lo)
 
 
 def selected(d):

@@ -223,9 +223,14 @@ def check_command(record, retire):
     if len(wrong) > 8:
         problems.append(f"{len(wrong)} elements differ")
 
+    return problems + stray_writes(seen, unchanged, index, c_lo)
+
+
+def stray_writes(seen, unchanged, index, c_lo):
+    """Describes up to four bytes of the C region written outside the elements."""
     unchanged[index] = seen[index]
-    stray = np.flatnonzero(seen != unchanged)
-    for offset in stray[:4]:
+    problems = []
+    for offset in np.flatnonzero(seen != unchanged)[:4]:
         problems.append(
             f"byte {offset % 32} of beat {c_lo + offset // 32:#06x} outside the elements "
             f"changed from {unchanged[offset]:#04x} to {seen[offset]:#04x}"
