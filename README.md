@@ -109,6 +109,8 @@ its test: 24 are caught by a test, 4 are proved equivalent to the design
 
 | Item | Reason |
 | --- | --- |
+| DIM 32 at 400 MHz | Not met yet. Hierarchical synthesis of DIM 32 (`make synth`) shows the per-row broadcast registers of `cmx_pe_array` (flush, input format, drain shift) merged into single flops that drive all 1,024 PEs, which fails setup before buffering. The RTL fix is not made yet. A flat DIM 32 run was stopped after 60 minutes. |
+| `make pnr` | Not passed yet. DIM 8 is about 367,000 cells, so layout is moving to unit level (`cmx_pe`, `cmx_post_lane`). |
 | Coverage and formal targets | Not built yet |
 | Gate-level test of the synthesized netlist and the X check in Icarus | Not run yet |
 | Counter saturation at 2^32 | Checked by assertions only, because no test reaches 2^32 events |
