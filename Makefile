@@ -25,8 +25,8 @@ help:
 	@echo "test      unit, model and top-level tests (DIM 8 and a DIM 32 subset)"
 	@echo "test-util utilization targets at DIM 32"
 	@echo "mutants   deliberate one-line faults from dv/mutants.tsv against their tests"
-	@echo "synth     synthesis and timing of DIM 32 and DIM 8 on ASAP7 (outside CI)"
-	@echo "pnr       place and route of DIM 8 on ASAP7 (outside CI)"
+	@echo "synth     synthesis and timing of DIM 8, the PE, the post lane and DIM 32 (outside CI)"
+	@echo "pnr       place and route of cmx_pe and cmx_post_lane on ASAP7 (outside CI)"
 
 # ----------------------------------------------------------------------------
 # Lint

@@ -3,16 +3,29 @@
 # ============================================================================
 CMX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 CMX_DIM  ?= 32
+CMX_TOP  ?= cmx_top
+CMX_HIER ?= 0
 
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
+# A unit run (CMX_TOP other than cmx_top) takes the default configuration.
+# The PE and the post-processing lane do not depend on the array size.
 export PLATFORM           = asap7
-export DESIGN_NAME        = cmx_top
-export DESIGN_NICKNAME    = cmx_dim$(CMX_DIM)
+export DESIGN_NAME        = $(CMX_TOP)
 export VERILOG_FILES      = $(addprefix $(CMX_ROOT)/,$(shell cat $(CMX_ROOT)/rtl/cmx.f))
-export VERILOG_TOP_PARAMS = Dim $(CMX_DIM)
 export SDC_FILE           = $(CMX_ROOT)/syn/constraint.sdc
+
+ifeq ($(CMX_TOP),cmx_top)
+export VERILOG_TOP_PARAMS = Dim $(CMX_DIM)
+ifeq ($(CMX_HIER),1)
+export DESIGN_NICKNAME    = cmx_dim$(CMX_DIM)_hier
+else
+export DESIGN_NICKNAME    = cmx_dim$(CMX_DIM)
+endif
+else
+export DESIGN_NICKNAME    = $(CMX_TOP)
+endif
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -20,6 +33,18 @@ export SDC_FILE           = $(CMX_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
+
+# The slang front end gives every instance its own module, so a kept
+# hierarchy would still map 1,024 PEs one by one. The hierarchical run leaves
+# cmx_pe and cmx_post_lane as black boxes, each is mapped once in a unit run,
+# and the three netlists are linked for timing. Every other module is kept,
+# because the size estimate behind SYNTH_MINIMUM_KEEP_SIZE stops on a black
+# box.
+ifeq ($(CMX_HIER),1)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_BLACKBOXES        = cmx_pe cmx_post_lane
+export SYNTH_MINIMUM_KEEP_SIZE =
+endif
 
 # Every array is built from flops. The stock flow maps no memory to macros,
 # and cmx_ram_1r1w holds a behavioural model, so the 64 x 128-bit status
@@ -37,7 +62,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ----------------------------------------------------------------------------
-# Floorplan and placement (sized for Dim 8)
+# Floorplan and placement
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1

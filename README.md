@@ -68,7 +68,7 @@ with NumPy, and for `make synth` and `make pnr` the OpenROAD flow with ASAP7.
 | `make test` | Unit testbenches, model self-test and the top-level suite at DIM 8 and a DIM 32 subset |
 | `make test-util` | Utilization targets at DIM 32 |
 | `make mutants` | Deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
-| `make synth`, `make pnr` | ASAP7 synthesis and timing, and DIM 8 place and route (outside CI) |
+| `make synth`, `make pnr` | ASAP7 synthesis and timing (DIM 8 flat, DIM 32 hierarchical), and layout of `cmx_pe` and `cmx_post_lane` (outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`.
 
@@ -84,7 +84,10 @@ The figures below were measured with the make target named in each row.
 | Malformed descriptor behind a running command | at most 16 cycles | at most 3 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Abort to `ABORT_DONE` under traffic | at most 300 cycles | at most 14 cycles | `make test` (`abort_sweep`) |
 | Top-level, unit and model tests | all pass | 95 passed, 0 failed | `make test` |
-| DIM 8 synthesis, slow corner, 400 MHz | no negative slack | 366,975 cells, 48,502 um2, worst slack +178.9 ps | `make synth` |
+| DIM 8 synthesis, slow corner, 400 MHz | no negative slack | 364,871 cells, 48,317 um2, worst slack +266.5 ps | `make synth` |
+| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,083,825 cells, 390,604 um2, worst slack -28,234 ps (unbuffered broadcast nets) | `make synth` |
+| `cmx_pe` layout, WC and BC | routed, no DRC, no negative slack | 2,591 cells, setup +1,056 ps, hold +25.9 ps | `make pnr` |
+| `cmx_post_lane` layout, WC and BC | routed, no DRC, no negative slack | 12,275 cells, setup +444.7 ps, hold +34.4 ps | `make pnr` |
 
 `syn/README.rst` gives the synthesis and layout figures in full.
 
@@ -110,8 +113,9 @@ its test: 24 are caught by a test, 4 are proved equivalent to the design
 | Item | Reason |
 | --- | --- |
 | DIM 32 at 400 MHz | Not met yet. Hierarchical synthesis of DIM 32 (`make synth`) shows the per-row broadcast registers of `cmx_pe_array` (flush, input format, drain shift) merged into single flops that drive all 1,024 PEs, which fails setup before buffering. The RTL fix is not made yet. A flat DIM 32 run was stopped after 60 minutes. |
-| `make pnr` | Not passed yet. DIM 8 is about 367,000 cells, so layout is moving to unit level (`cmx_pe`, `cmx_post_lane`). |
+| Layout of the other units | `make pnr` lays out `cmx_pe` and `cmx_post_lane` only. DIM 8 is about 365,000 cells, past what the flow routes here, and the other units are not laid out yet. |
+| Gate-level netlist simulation | No synthesized netlist has been simulated |
 | Coverage and formal targets | Not built yet |
-| Gate-level test of the synthesized netlist and the X check in Icarus | Not run yet |
+| X check of the netlist in Icarus | Not run yet |
 | Counter saturation at 2^32 | Checked by assertions only, because no test reaches 2^32 events |
 | Mutant rows 8 and 24 | Waived as equivalent without a proof (reasons in `dv/mutants.tsv`) |
