@@ -91,12 +91,6 @@ module cmx_csr
     endcase
   endfunction
 
-  function automatic word_t saturating_add(input word_t value, input word_t increment);
-    logic [32:0] sum;
-    sum = {1'b0, value} + {1'b0, increment};
-    return sum[32] ? '1 : sum[31:0];
-  endfunction
-
   // ==========================================================================
   // Register state
   // ==========================================================================
@@ -278,7 +272,7 @@ module cmx_csr
       for (int i = 0; i < NumCounters; i++) counter_q[i] <= '0;
     end else begin
       for (int i = 0; i < NumCounters; i++) begin
-        counter_q[i] <= saturating_add(counter_q[i], counter_increment[i]);
+        counter_q[i] <= cmx_add_saturate(counter_q[i], counter_increment[i]);
       end
     end
   end

@@ -113,45 +113,45 @@ package cmx_pkg;
 
   typedef struct packed {
     // word 7
-    logic [15:0] clamp_hi;
-    logic [15:0] clamp_lo;
+    logic [15:0]  clamp_hi;
+    logic [15:0]  clamp_lo;
     // word 6
-    logic        reserved_w6_hi;
-    logic [2:0]  kw;
-    logic [11:0] b_stride;
-    logic        reserved_w6_lo;
-    logic [2:0]  kh;
-    logic [11:0] a_stride;
+    logic         reserved_w6_hi;
+    logic [2:0]   kw;
+    logic [11:0]  b_stride;
+    logic         reserved_w6_lo;
+    logic [2:0]   kh;
+    logic [11:0]  a_stride;
     // word 5
-    logic [15:0] p_base;
-    logic [15:0] c_base;
+    logic [15:0]  p_base;
+    logic [15:0]  c_base;
     // word 4
-    logic [15:0] b_base;
-    logic [15:0] a_base;
+    logic [15:0]  b_base;
+    logic [15:0]  a_base;
     // word 3
-    logic [2:0]  pad_left;
-    logic [12:0] width;
-    logic [2:0]  pad_top;
-    logic [12:0] height;
+    logic [2:0]   pad_left;
+    logic [12:0]  width;
+    logic [2:0]   pad_top;
+    logic [12:0]  height;
     // word 2
     cmx_desc_w2_t w2;
     // word 1
-    logic [2:0]  dilation;
-    logic [12:0] n;
-    logic [2:0]  conv_stride;
-    logic [12:0] m;
+    logic [2:0]   dilation;
+    logic [12:0]  n;
+    logic [2:0]   conv_stride;
+    logic [12:0]  m;
     // word 0
-    logic [3:0]  reserved_w0_hi;
-    logic [11:0] c_stride;
-    logic [2:0]  reserved_w0_lo;
-    logic        clamp_hi_en;
-    logic        clamp_lo_en;
-    logic        irq_en;
-    logic        in_place;
-    logic        nan_policy;
-    logic [1:0]  out_fmt;
-    logic [1:0]  in_fmt;
-    logic [3:0]  opcode;
+    logic [3:0]   reserved_w0_hi;
+    logic [11:0]  c_stride;
+    logic [2:0]   reserved_w0_lo;
+    logic         clamp_hi_en;
+    logic         clamp_lo_en;
+    logic         irq_en;
+    logic         in_place;
+    logic         nan_policy;
+    logic [1:0]   out_fmt;
+    logic [1:0]   in_fmt;
+    logic [3:0]   opcode;
   } cmx_desc_t;
 
   localparam int unsigned DescBits = $bits(cmx_desc_t);
@@ -165,7 +165,7 @@ package cmx_pkg;
     32'hFFFF_FFFF,  // word 3: whole word unused
     32'hFFFE_0000,  // word 2: above k
     32'hE000_E000,  // word 1: dilation and conv_stride unused
-    32'hF000_E000   // word 0
+    32'hF000_E000  // word 0
   };
   localparam logic [255:0] RsvdMaskConv = {
     32'h0000_0000,  // word 7
@@ -175,7 +175,7 @@ package cmx_pkg;
     32'h0000_0000,  // word 3
     32'hE000_E000,  // word 2
     32'h0000_0000,  // word 1
-    32'hF000_E000   // word 0
+    32'hF000_E000  // word 0
   };
 
   // ==========================================================================
@@ -354,6 +354,14 @@ package cmx_pkg;
     logic [15:0] scale;
     logic [31:0] bias;
   } cmx_param_t;
+
+  // Counter add that stops at the maximum instead of wrapping
+  function automatic logic [31:0] cmx_add_saturate(input logic [31:0] count,
+                                                   input logic [31:0] step);
+    logic [32:0] sum;
+    sum = {1'b0, count} + {1'b0, step};
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
 
   // Output bytes per element
   function automatic logic [2:0] cmx_out_bytes(input logic [1:0] out_fmt);

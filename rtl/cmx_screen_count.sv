@@ -47,13 +47,6 @@ module cmx_screen_count #(
   // --------------------------------------------------------------------------
   // Command counts
   // --------------------------------------------------------------------------
-  function automatic logic [31:0] add_saturate(input logic [31:0] count,
-                                               input logic [LaneCountWidth-1:0] step);
-    logic [32:0] sum;
-    sum = {1'b0, count} + 33'(step);
-    return sum[32] ? '1 : sum[31:0];
-  endfunction
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nan_count       <= '0;
@@ -64,8 +57,8 @@ module cmx_screen_count #(
       subnormal_count <= '0;
       nan_zeroed      <= 1'b0;
     end else if (tally_valid) begin
-      nan_count       <= add_saturate(nan_count, tally_nans);
-      subnormal_count <= add_saturate(subnormal_count, tally_subnormals);
+      nan_count       <= cmx_pkg::cmx_add_saturate(nan_count, 32'(tally_nans));
+      subnormal_count <= cmx_pkg::cmx_add_saturate(subnormal_count, 32'(tally_subnormals));
       nan_zeroed      <= nan_zeroed || tally_zeroed;
     end
   end

@@ -105,12 +105,6 @@ module cmx_seq
     ABORT_RETIRE
   } abort_state_e;
 
-  function automatic logic [31:0] saturating_add(input logic [31:0] a, input logic [31:0] b);
-    logic [32:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[32] ? '1 : sum[31:0];
-  endfunction
-
   function automatic cmx_status_entry_t error_entry(input logic [7:0] code);
     cmx_status_entry_t entry;
     entry      = '0;
@@ -219,6 +213,23 @@ module cmx_seq
   assign use_code     = verdict_live ? chk_out_code : held_code_q;
 
   // ==========================================================================
+  // Counts of the running command
+  // ==========================================================================
+  cmx_status_entry_t run_entry;
+
+  always_comb begin
+    run_entry                       = '0;
+    run_entry.flags[FlagNanZeroed]  = a_nan_zeroed || b_nan_zeroed;
+    run_entry.flags[FlagNanOut]     = nan_out;
+    run_entry.flags[FlagSaturated]  = sat_count != '0;
+    run_entry.flags[FlagSuppressed] = suppressed_count != '0;
+    run_entry.suppressed            = suppressed_count;
+    run_entry.nan_count             = cmx_add_saturate(a_nan_count, b_nan_count);
+    run_entry.subnormal_count       = cmx_add_saturate(a_subnormal_count, b_subnormal_count);
+    run_entry.sat_count             = sat_count;
+  end
+
+  // ==========================================================================
   // Command state
   // ==========================================================================
   logic fetch_in_flight;
@@ -268,19 +279,11 @@ module cmx_seq
 
       // Counts settle one cycle after the last tile is reported
       CMD_SETTLE: begin
-        entry_load                    = 1'b1;
-        entry_d                       = '0;
-        entry_d.code                  = (suppressed_count != '0) ? ST_READ_ERROR : ST_OK;
-        entry_d.flags[FlagNanZeroed]  = a_nan_zeroed || b_nan_zeroed;
-        entry_d.flags[FlagNanOut]     = nan_out;
-        entry_d.flags[FlagSaturated]  = sat_count != '0;
-        entry_d.flags[FlagSuppressed] = suppressed_count != '0;
-        entry_d.suppressed            = suppressed_count;
-        entry_d.nan_count             = saturating_add(a_nan_count, b_nan_count);
-        entry_d.subnormal_count       = saturating_add(a_subnormal_count, b_subnormal_count);
-        entry_d.sat_count             = sat_count;
-        entry_irq_d                   = cmd_q.irq_en;
-        cmd_state_d                   = CMD_STATUS;
+        entry_load   = 1'b1;
+        entry_d      = run_entry;
+        entry_d.code = (suppressed_count != '0) ? ST_READ_ERROR : ST_OK;
+        entry_irq_d  = cmd_q.irq_en;
+        cmd_state_d  = CMD_STATUS;
       end
 
       CMD_STATUS: cmd_state_d = CMD_ADVANCE;
@@ -334,15 +337,9 @@ module cmx_seq
           entry_d     = error_entry(ST_ABORTED);
           entry_irq_d = 1'b0;
           if (cmd_running_q) begin
-            entry_d.flags[FlagNanZeroed] = a_nan_zeroed || b_nan_zeroed;
-            entry_d.flags[FlagNanOut] = nan_out;
-            entry_d.flags[FlagSaturated] = sat_count != '0;
-            entry_d.flags[FlagSuppressed] = suppressed_count != '0;
-            entry_d.suppressed = suppressed_count;
-            entry_d.nan_count = saturating_add(a_nan_count, b_nan_count);
-            entry_d.subnormal_count = saturating_add(a_subnormal_count, b_subnormal_count);
-            entry_d.sat_count = sat_count;
-            entry_irq_d = cmd_q.irq_en;
+            entry_d      = run_entry;
+            entry_d.code = ST_ABORTED;
+            entry_irq_d  = cmd_q.irq_en;
           end
           cmd_state_d   = CMD_STATUS;
           abort_state_d = ABORT_RETIRE;
