@@ -15,7 +15,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr clean help
+.PHONY: all lint lint-verilator lint-slang elab test coverage formal mutants mutants-draw synth pnr gls xcheck clean help
 
 all: lint elab test
 
@@ -24,9 +24,13 @@ help:
 	@echo "elab      Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "test      unit, model and top-level tests (DIM 8 and a DIM 32 subset)"
 	@echo "test-util utilization targets at DIM 32"
+	@echo "coverage  line, branch and functional coverage from the make test runs"
+	@echo "formal    SymbiYosys proofs at small sizes"
 	@echo "mutants   deliberate one-line faults from dv/mutants.tsv against their tests"
 	@echo "synth     synthesis and timing of DIM 8, the PE, the post lane and DIM 32 (outside CI)"
-	@echo "pnr       place and route of cmx_pe and cmx_post_lane on ASAP7 (outside CI)"
+	@echo "pnr       place and route of the DIM 8 units on ASAP7 (outside CI)"
+	@echo "gls       DIM 8 netlist from make synth in one top-level test (outside CI)"
+	@echo "xcheck    DIM 8 netlist from X in Icarus, control outputs known after reset (outside CI)"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -63,6 +67,11 @@ elab:
 # Tests
 # ----------------------------------------------------------------------------
 -include dv/tests.mk
+
+# ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+-include dv/formal/formal.mk
 
 # ----------------------------------------------------------------------------
 # Mutants
@@ -107,6 +116,12 @@ synth:
 
 pnr:
 	scripts/flow.sh pnr $(BUILD)/pnr
+
+gls:
+	scripts/flow.sh gls $(BUILD)/syn
+
+xcheck:
+	scripts/flow.sh xcheck $(BUILD)/syn
 
 clean:
 	rm -rf $(BUILD)
