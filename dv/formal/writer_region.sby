@@ -1,0 +1,25 @@
+# ============================================================================
+# writer_region.sby : cmx_writer writes only valid bytes of the C region
+# ============================================================================
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL cmx_pkg.sv cmx_fifo.sv cmx_writer.sv fv_cmx_writer.sv --top fv_cmx_writer
+prep -top fv_cmx_writer
+flatten
+memory_map
+opt -fast
+opt_merge -share_all
+cutpoint fv_cmx_writer/t:$mul fv_cmx_writer/r:B_WIDTH=12 %i
+opt_clean
+
+[files]
+../../rtl/cmx_pkg.sv
+../../rtl/cmx_fifo.sv
+../../rtl/cmx_writer.sv
+fv_cmx_writer.sv
