@@ -1,6 +1,11 @@
 rtl/cmx_pkg.sv
 rtl/cmx_fifo.sv
+rtl/cmx_regfile_model.sv
+rtl/fakeregfile_32x46.sv
+rtl/fakeregfile_64x64.sv
+rtl/fakeregfile_128x64.sv
 rtl/cmx_ram_1r1w.sv
+rtl/cmx_ram_fifo.sv
 rtl/cmx_reset_sync.sv
 rtl/cmx_rd_mux.sv
 rtl/cmx_csr.sv

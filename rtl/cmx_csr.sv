@@ -280,19 +280,37 @@ module cmx_csr
   // ==========================================================================
   // Status table
   // ==========================================================================
-  logic              table_rd;
-  cmx_status_entry_t table_word_entry;
+  logic                              table_rd;
+  logic              [SlotWidth-1:0] table_rd_slot;
+  logic                              table_collide;
+  logic                              table_wr;
+  logic                              table_wr_late_q;
+  cmx_status_entry_t                 table_word_entry;
+
+  // The register files leave a read of the word being written undefined. A
+  // status write that meets a read of its own slot is therefore held one
+  // cycle, so the read returns the old entry. The sequencer keeps the slot
+  // and entry stable for that cycle, and no read can be taken in it.
+  assign table_rd_slot = axil_req.ar_addr[4+:SlotWidth];
+  assign table_collide = status_wr && table_rd && table_rd_slot == status_wr_slot;
+  assign table_wr      = (status_wr && !table_collide) || table_wr_late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) table_wr_late_q <= 1'b0;
+    else table_wr_late_q <= table_collide;
+  end
 
   cmx_ram_1r1w #(
       .data_t(cmx_status_entry_t),
       .Words (Cfg.ring_entries)
   ) u_status_table (
       .clk    (clk),
-      .wr_en  (status_wr),
+      .rst_n  (rst_n),
+      .wr_en  (table_wr),
       .wr_addr(status_wr_slot),
       .wr_data(status_wr_entry),
       .rd_en  (table_rd),
-      .rd_addr(axil_req.ar_addr[4+:SlotWidth]),
+      .rd_addr(table_rd_slot),
       .rd_data(table_word_entry)
   );
 
@@ -462,6 +480,14 @@ module cmx_csr
 
   assert property (@(posedge clk) disable iff (!rst_n) ring_tail_q - ring_head <= RingCapacity)
   else $error("cmx_csr: ring holds more than its capacity");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_wr_late_q |-> !status_wr && !table_rd && $stable(
+      status_wr_slot
+  ) && $stable(
+      status_wr_entry
+  ))
+  else $error("cmx_csr: held status write overtaken by another access or changed");
 `endif
 
 endmodule

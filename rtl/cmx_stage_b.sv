@@ -200,7 +200,8 @@ module cmx_stage_b #(
 
   assign row_push = beat_valid && !beat_entry.param;
 
-  cmx_fifo #(
+  // Register-file macros at Dim 32, flops at Dim 8
+  cmx_ram_fifo #(
       .data_t(b_row_t),
       .Depth (FifoDepth)
   ) u_row_fifo (

@@ -1,0 +1,31 @@
+// ============================================================================
+// fakeregfile_32x46.sv : simulation model of the ASAP7 32 x 46 register file
+// ============================================================================
+module fakeregfile_32x46 (
+    input  logic [ 4:0] raddr_in,
+    input  logic        ren_in,
+    input  logic        rclk,
+    output logic [45:0] rdata_out,
+    input  logic [ 4:0] waddr_in,
+    input  logic        wen_in,
+    input  logic        wclk,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  cmx_regfile_model #(
+      .Words(32),
+      .Bits (46)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule
