@@ -38,8 +38,7 @@ module cmx_ram_fifo #(
   logic                   bypass;
   logic                   ram_write;
   logic                   ram_read;
-  logic                   stage_load;
-  data_t                  stage_load_data;
+  logic  [           1:0] stage_slot;
   logic  [           1:0] stage_fill_next;
   data_t                  ram_data;
 
@@ -59,15 +58,15 @@ module cmx_ram_fifo #(
   // --------------------------------------------------------------------------
   // Routing
   // --------------------------------------------------------------------------
-  // A push skips the RAM when every older entry already sits in the output
-  // stage, so an empty FIFO shows a row one cycle after its push. A RAM read
-  // is issued only when the stage can take the word a cycle later.
+  // A push skips the RAM when every older entry is in the output stage or
+  // arriving from the RAM, so an empty FIFO shows a row one cycle after its
+  // push. A RAM read is issued only when the stage can take the word a cycle
+  // later.
   assign stage_kept      = stage_fill - 2'(do_pop);
-  assign bypass          = do_push && ram_fill == '0 && !read_pending && stage_kept < StageDepth;
+  assign stage_slot      = stage_kept + 2'(read_pending);
+  assign bypass          = do_push && ram_fill == '0 && stage_slot < StageDepth;
   assign ram_write       = do_push && !bypass && !flush;
-  assign stage_load      = read_pending || bypass;
-  assign stage_load_data = read_pending ? ram_data : push_data;
-  assign stage_fill_next = stage_kept + 2'(stage_load);
+  assign stage_fill_next = stage_slot + 2'(bypass);
   assign ram_read        = ram_fill != '0 && stage_fill_next < StageDepth && !flush;
 
   function automatic logic [PtrWidth-1:0] next_ptr(input logic [PtrWidth-1:0] ptr);
@@ -110,9 +109,13 @@ module cmx_ram_fifo #(
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (do_pop) stage_head <= stage_next;
-    if (stage_load) begin
-      if (stage_kept == '0) stage_head <= stage_load_data;
-      else stage_next <= stage_load_data;
+    if (read_pending) begin
+      if (stage_kept == '0) stage_head <= ram_data;
+      else stage_next <= ram_data;
+    end
+    if (bypass) begin
+      if (stage_slot == '0) stage_head <= push_data;
+      else stage_next <= push_data;
     end
   end
 
