@@ -46,12 +46,26 @@ export SYNTH_BLACKBOXES        = cmx_pe cmx_post_lane
 export SYNTH_MINIMUM_KEEP_SIZE =
 endif
 
-# Every array is built from flops. The stock flow maps no memory to macros,
-# and cmx_ram_1r1w holds a behavioural model, so the 64 x 128-bit status
-# table is 8,192 flops. The operand slots of cmx_stage_a (32,768 bits at
-# Dim 32) give up one byte column across all rows each cycle and cannot be a
-# RAM. The limit is set to that largest array.
-export SYNTH_MEMORY_MAX_BITS = 32768
+# ----------------------------------------------------------------------------
+# Memories
+# ----------------------------------------------------------------------------
+# cmx_ram_1r1w places register-file macros for every array past 4,096 bits:
+# the status table (two fakeregfile_64x64) and the B row FIFO at Dim 32 (six
+# fakeregfile_32x46). The synthesis front end takes each macro named in
+# ADDITIONAL_LIBS as a black box and ignores its simulation model. The
+# operand slots of cmx_stage_a give up one byte column across all rows each
+# cycle and cannot be a RAM, so they stay flops. At 3 x 8,192 bits (Dim 32)
+# they are the largest inferred memory, and the limit is set to them so that
+# any larger array stops synthesis.
+export ADDITIONAL_LEFS       = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                               $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                               $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS       = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+                               $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                               $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO      = 2 2
+export GDS_ALLOW_EMPTY       = fake.*
+export SYNTH_MEMORY_MAX_BITS = 24576
 
 # ----------------------------------------------------------------------------
 # Corners
