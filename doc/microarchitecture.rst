@@ -43,8 +43,8 @@ parameters. The units and their modules are listed in the following table.
      - ``cmx_writer``
      - Row packing, byte strobes, poisoned-tile suppression, tile completion
    * - Common
-     - ``cmx_pkg``, ``cmx_fifo``, ``cmx_ram_1r1w``, ``cmx_reset_sync``,
-       ``cmx_rd_mux``
+     - ``cmx_pkg``, ``cmx_fifo``, ``cmx_ram_fifo``, ``cmx_ram_1r1w``,
+       ``cmx_reset_sync``, ``cmx_rd_mux``
      - Types, FIFOs, RAM and synchronizer wrappers, port sharing
 
 The data path is shown below.
@@ -188,6 +188,15 @@ and ``row_err`` set on a read error, is screened, and is pushed into the B
 FIFO. ``row_valid`` is high while the FIFO is not empty, a handshake pops
 it, and every pop pulses ``credit_ret``.
 
+The B FIFO (``cmx_ram_fifo``) holds ``b_fifo_depth`` rows in a RAM behind a
+two-row output stage. ``row_data`` and ``row_err`` come from the stage
+registers. A push goes straight into the stage when every older row is
+already there or is being read from the RAM in that cycle, so a row pushed
+into an empty FIFO is presented in the next cycle, as with a flop FIFO. A
+RAM read is issued whenever the RAM holds a row and the stage will have
+room for it one cycle later, which sustains one pop per cycle. The FIFO
+never reads the word it writes in the same cycle.
+
 7 Feed
 ======
 
@@ -249,3 +258,60 @@ last write is accepted or, for a suppressed tile, when its last row arrives.
 ``tile_done_last`` marks the command's last tile. ``suppressed_count``
 counts poisoned tiles of the current command. ``idle`` is high when no write
 is presented.
+
+10 Memories
+===========
+
+Every array that is written and read one entry per cycle and holds more than
+4,096 bits sits behind ``cmx_ram_1r1w``. The wrapper chooses by the array
+size, so one source serves every DIM. Above 4,096 bits it places ASAP7
+register-file macros side by side until the word width is covered, and the
+unused top bits of the last macro are written as zero. Otherwise it holds the
+array in flops with the same port timing. The arrays are listed in the
+following table.
+
+.. list-table:: Arrays behind the RAM wrapper
+   :header-rows: 1
+
+   * - Array
+     - Words x bits
+     - DIM 8
+     - DIM 32
+   * - Status table (``cmx_csr``)
+     - 64 x 128
+     - Two ``fakeregfile_64x64``
+     - Two ``fakeregfile_64x64``
+   * - B row FIFO (``cmx_stage_b``)
+     - 32 x (8 x DIM + 1)
+     - Flops (2,080 bits)
+     - Six ``fakeregfile_32x46``
+
+The other arrays are kept in flops. The operand slots of ``cmx_stage_a``
+give up one byte column across all rows each cycle, which no 1R1W RAM can
+do. The remaining FIFOs and parameter sets hold fewer than 4,096 bits each
+at DIM 32.
+
+A read is clocked. ``rd_data`` shows the word at ``rd_addr`` one cycle after
+``rd_en`` is sampled high and then holds it while ``rd_en`` is low. A
+write is taken at the clock edge with ``wr_en`` high and can be read from
+the next cycle. The behaviour in the following cases is not defined, and
+no user relies on it:
+
+* A read of a word that was never written returns X in simulation (random
+  bits in Verilator).
+* A read and a write of the same word in one cycle make the read return X.
+  The wrapper asserts that it never happens.
+
+The status table meets this case when an AXI4-Lite read of an entry is
+taken in the cycle its status write arrives. ``cmx_csr`` then holds the write
+for one cycle, so the read returns the old entry. The sequencer keeps the
+slot and the entry stable in that cycle, and no table read can be taken in
+it because the read channel is still busy.
+
+The macro output reaches the first register after 218 ps at the slow corner
+(clock to ``rdata_out``), which leaves the read path well inside the
+2,500 ps period, so the wrapper adds no output register. Each macro
+model (``fakeregfile_32x46``, ``fakeregfile_64x64``,
+``fakeregfile_128x64``) is a wrapper around ``cmx_regfile_model`` and is
+listed in the RTL file list. The synthesis flow takes each macro named in
+its liberty files as a black box and ignores the model.
