@@ -9,7 +9,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS cmx_pkg.sv cmx_fifo.sv cmx_screen.sv cmx_screen_count.sv gold.sv gate.sv miter.sv --top miter
+read_slang -D SYNTHESIS cmx_pkg.sv cmx_fifo.sv cmx_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv cmx_ram_1r1w.sv cmx_ram_fifo.sv cmx_screen.sv cmx_screen_count.sv gold.sv gate.sv miter.sv --top miter
 prep -top miter
 flatten
 opt_merge -share_all
@@ -18,6 +18,12 @@ opt -fast
 [files]
 cmx_pkg.sv gold/rtl/cmx_pkg.sv
 cmx_fifo.sv gold/rtl/cmx_fifo.sv
+cmx_regfile_model.sv gold/rtl/cmx_regfile_model.sv
+fakeregfile_32x46.sv gold/rtl/fakeregfile_32x46.sv
+fakeregfile_64x64.sv gold/rtl/fakeregfile_64x64.sv
+fakeregfile_128x64.sv gold/rtl/fakeregfile_128x64.sv
+cmx_ram_1r1w.sv gold/rtl/cmx_ram_1r1w.sv
+cmx_ram_fifo.sv gold/rtl/cmx_ram_fifo.sv
 cmx_screen.sv gold/rtl/cmx_screen.sv
 cmx_screen_count.sv gold/rtl/cmx_screen_count.sv
 gold.sv gold/rtl/cmx_stage_b.sv
@@ -42,6 +48,7 @@ module miter
   localparam int unsigned Dim = CmxCfgDefault.dim;
   localparam int unsigned TrackDepth = CmxCfgDefault.rd_outstanding + 1;
   localparam int unsigned FifoDepth = CmxCfgDefault.b_fifo_depth;
+  localparam int unsigned RowColumns = (8 * Dim + 1 + 45) / 46;
 
   typedef struct packed {
     logic                row_valid;
@@ -125,9 +132,8 @@ module miter
       for (int i = 0; i < TrackDepth; i++) begin
         assume (u_gold.u_tracker.mem[i] == u_gate.u_tracker.mem[i]);
       end
-      for (int i = 0; i < FifoDepth; i++) begin
-        assume (u_gold.u_row_fifo.mem[i] == u_gate.u_row_fifo.mem[i]);
-      end
+      assume (u_gold.u_row_fifo.stage_head == u_gate.u_row_fifo.stage_head);
+      assume (u_gold.u_row_fifo.stage_next == u_gate.u_row_fifo.stage_next);
     end
   end
 
@@ -157,11 +163,43 @@ module miter
     assert (u_gold.u_row_fifo.wr_ptr == u_gate.u_row_fifo.wr_ptr);
     assert (u_gold.u_row_fifo.rd_ptr == u_gate.u_row_fifo.rd_ptr);
     assert (u_gold.u_row_fifo.fill == u_gate.u_row_fifo.fill);
+    assert (u_gold.u_row_fifo.ram_fill == u_gate.u_row_fifo.ram_fill);
+    assert (u_gold.u_row_fifo.read_pending == u_gate.u_row_fifo.read_pending);
+    assert (u_gold.u_row_fifo.stage_fill == u_gate.u_row_fifo.stage_fill);
+    assert (u_gold.u_row_fifo.stage_head == u_gate.u_row_fifo.stage_head);
+    assert (u_gold.u_row_fifo.stage_next == u_gate.u_row_fifo.stage_next);
+    // The RAM never reads the word it writes, which the model answers with X
+    assert (u_gold.u_row_fifo.fill <= FifoDepth);
+    assert (u_gold.u_row_fifo.ram_fill <= FifoDepth);
+    assert (int'(u_gold.u_row_fifo.stage_fill) + int'(u_gold.u_row_fifo.read_pending) <= 2);
+    assert (int'(u_gold.u_row_fifo.fill) == int'(u_gold.u_row_fifo.ram_fill) +
+            int'(u_gold.u_row_fifo.read_pending) + int'(u_gold.u_row_fifo.stage_fill));
+    assert (u_gold.u_row_fifo.wr_ptr == 5'(u_gold.u_row_fifo.rd_ptr + u_gold.u_row_fifo.ram_fill));
     for (int i = 0; i < TrackDepth; i++) begin
       assert (u_gold.u_tracker.mem[i] == u_gate.u_tracker.mem[i]);
     end
-    for (int i = 0; i < FifoDepth; i++) begin
-      assert (u_gold.u_row_fifo.mem[i] == u_gate.u_row_fifo.mem[i]);
+  end
+
+  // Register-file columns of the row FIFO, held equal like the other flops
+  for (genvar c = 0; c < RowColumns; c++) begin : g_column
+    always_comb begin
+      if (start_q) begin
+        assume (u_gold.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.rdata_out ==
+                u_gate.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.rdata_out);
+        for (int i = 0; i < FifoDepth; i++) begin
+          assume (u_gold.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.mem[i] ==
+                  u_gate.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.mem[i]);
+        end
+      end
+    end
+
+    always_comb begin
+      assert (u_gold.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.rdata_out ==
+              u_gate.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.rdata_out);
+      for (int i = 0; i < FifoDepth; i++) begin
+        assert (u_gold.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.mem[i] ==
+                u_gate.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.mem[i]);
+      end
     end
   end
 
