@@ -61,7 +61,7 @@ TB_ARGS_gemm_rand.3  := +latency=1
 # the known-issues list.
 KNOWN_FAIL ?=
 
-UNIT_TESTS := tb_cmx_pe_array tb_cmx_post_lane tb_cmx_ram_fifo
+UNIT_TESTS := tb_cmx_pe_array tb_cmx_post_lane tb_cmx_ram_fifo tb_cmx_csr_table
 
 # ----------------------------------------------------------------------------
 # Result files

@@ -30,7 +30,7 @@ module cmx_ram_1r1w #(
     logic [MacroAddrWidth-1:0] macro_wr_addr;
     logic [MacroAddrWidth-1:0] macro_rd_addr;
     logic [     TiledBits-1:0] tiled_wr_data;
-    // Pad columns past the data width are written as zero and never read
+    // Pad bits of the last column are written as zero and never read
     // verilator lint_off UNUSEDSIGNAL
     logic [     TiledBits-1:0] tiled_rd_data;
     // verilator lint_on UNUSEDSIGNAL
