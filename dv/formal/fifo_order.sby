@@ -13,11 +13,10 @@ depth 8
 smtbmc yices
 
 [script]
-depth3: read_slang -D FORMAL -G Depth=3 cmx_pkg.sv cmx_fifo.sv fv_cmx_fifo.sv --top fv_cmx_fifo
-depth4: read_slang -D FORMAL -G Depth=4 cmx_pkg.sv cmx_fifo.sv fv_cmx_fifo.sv --top fv_cmx_fifo
+depth3: read_slang -D FORMAL -G Depth=3 -f rtl/cmx.f fv_cmx_fifo.sv --top fv_cmx_fifo
+depth4: read_slang -D FORMAL -G Depth=4 -f rtl/cmx.f fv_cmx_fifo.sv --top fv_cmx_fifo
 prep -top fv_cmx_fifo
 
 [files]
-../../rtl/cmx_pkg.sv
-../../rtl/cmx_fifo.sv
+rtl ../../rtl
 fv_cmx_fifo.sv

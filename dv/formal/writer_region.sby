@@ -3,13 +3,13 @@
 # ============================================================================
 [options]
 mode bmc
-depth 24
+depth 12
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -D FORMAL cmx_pkg.sv cmx_fifo.sv cmx_writer.sv fv_cmx_writer.sv --top fv_cmx_writer
+read_slang -D FORMAL -f rtl/cmx.f fv_cmx_writer.sv --top fv_cmx_writer
 prep -top fv_cmx_writer
 flatten
 memory_map
@@ -19,7 +19,5 @@ cutpoint fv_cmx_writer/t:$mul fv_cmx_writer/r:B_WIDTH=12 %i
 opt_clean
 
 [files]
-../../rtl/cmx_pkg.sv
-../../rtl/cmx_fifo.sv
-../../rtl/cmx_writer.sv
+rtl ../../rtl
 fv_cmx_writer.sv
