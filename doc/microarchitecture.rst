@@ -315,3 +315,104 @@ model (``fakeregfile_32x46``, ``fakeregfile_64x64``,
 ``fakeregfile_128x64``) is a wrapper around ``cmx_regfile_model`` and is
 listed in the RTL file list. The synthesis flow takes each macro named in
 its liberty files as a black box and ignores the model.
+
+11 Formal proofs
+================
+
+``make formal`` runs SymbiYosys on small configurations of the units. Each
+proof instantiates its unit in a harness under ``dv/formal``, which drives
+the inputs with the unit contracts of the sections above as assumptions and
+checks the property with clocked assertions. A proof passes only when its
+engine returns PASS. An unbounded proof (PDR, or k-induction whose
+induction step closes) holds in every reachable state, and a bounded proof
+holds for the stated number of cycles from reset. Every harness starts
+from reset and lets reset return at any later cycle. The proofs are listed in
+the following table.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 34 16 18 14 18
+
+   * - Property
+     - Unit
+     - Size
+     - Proof kind
+     - Depth
+   * - Entries leave in push order, none lost or repeated, through flush
+     - ``cmx_fifo``
+     - Depth 3 and 4
+     - k-induction
+     - 8 (closes)
+   * - Each accepted read reaches the port once and in order, and each
+       response goes once, in order, to the requester that issued it.
+       Open reads stay within ``MaxOutstanding``
+     - ``cmx_rd_mux``
+     - 2 requesters, ``MaxOutstanding`` 4
+     - PDR
+     - unbounded
+   * - The port drains to ``idle`` within 58 cycles of ``halt``
+     - ``cmx_rd_mux``
+     - 2 requesters, ``MaxOutstanding`` 4
+     - PDR
+     - unbounded
+   * - Each saturating counter never wraps and stays at its maximum until
+       cleared
+     - ``cmx_csr``, ``cmx_screen_count``, ``cmx_post``, ``cmx_writer``
+     - DIM 8
+     - k-induction
+     - 3 (closes)
+   * - Every accepted command retires once, with one status entry at its
+       own slot. The head moves only by those retirements. No request and
+       no command start from ``ABORT_DONE`` until ``ENABLE``. The status
+       count sums saturate
+     - ``cmx_seq`` with ``cmx_csr``
+     - DIM 8
+     - PDR
+     - unbounded
+   * - ``ABORT_DONE`` follows the abort within 61 cycles
+     - ``cmx_seq`` with ``cmx_csr``
+     - DIM 8
+     - PDR
+     - unbounded
+   * - Writes are the valid rows of clean tiles, in order, with strobes on
+       exactly the valid bytes, at ``C + row x strideC + n0 x out_bytes /
+       32``
+     - ``cmx_writer``
+     - DIM 8
+     - Bounded
+     - 12 cycles
+   * - No capture overwrites a shadow that has not yet shifted on, and no
+       drained row meets a full drain FIFO
+     - ``cmx_feed`` with ``cmx_pe_array``
+     - DIM 8
+     - PDR
+     - unbounded
+
+The sequencer proofs replace ``cmx_desc_check`` by its five-stage timing
+with a free verdict. The idle reports of the read ports and the writer, the
+tile completions and the per-command counts are free inputs. For the abort
+bound the scratchpad takes a presented request within S = 8 cycles and
+answers a read within 32 cycles of taking it. The ports and the writer are
+abstracted to report idle from 58 cycles after ``halt`` rises until the
+flush, which the ``cmx_rd_mux`` drain proof shows for a read port (two
+queued reads, one held request and the last answer). The 61-cycle bound
+then covers the descriptor read and its validation. It lies well inside
+the 300 cycles of the specification, which also allow for the
+``cmx_stage_a`` and ``cmx_stage_b`` trackers not modelled here.
+
+The writer proof takes its row times stride product from the writer's own
+multiplier and checks the operands (row ``m0 + r`` and ``c_stride``)
+instead, because no solver here closes on the equality of two 16-bit
+multipliers. The containment of that address in the C region then follows
+from validation. The writer proof is bounded because its address path did
+not close by induction or PDR within the time limit.
+
+The drain proof sets operand data to zero and drops the accumulators, which
+do not reach the drain control. The counter proof cuts the per-row
+saturation tally of ``cmx_post`` to a free value.
+
+Each property is also written as a concurrent assertion in a checker under
+``dv/bind``, bound into every instance of its unit. The checkers run in
+the top-level and unit simulations, where they compare against reference
+queues instead of tags. The abort checker applies the 300-cycle bound of
+the specification only to aborts whose ports met the stall limits above.

@@ -43,8 +43,11 @@ module cmx_abort_sva #(
   logic            open_q;
   int unsigned     age_q;
   logic            abort_now;
+  logic            aborting_q;
 
-  assign abort_now = abort && !seq_aborting;
+  // The sequencer reports ABORTING in the cycle the abort is taken, so a new
+  // abort is one that meets a sequencer not aborting in the cycle before.
+  assign abort_now = abort && !aborting_q;
 
   always_comb begin
     slow_now = stall_a >= AcceptStall || stall_b >= AcceptStall || stall_w >= AcceptStall;
@@ -65,8 +68,10 @@ module cmx_abort_sva #(
       slow_q     <= 1'b0;
       open_q     <= 1'b0;
       age_q      <= 0;
+      aborting_q <= 1'b0;
     end else begin
-      cycle <= cycle + 1;
+      cycle      <= cycle + 1;
+      aborting_q <= seq_aborting;
 
       if (rd_a_req_valid && rd_a_req_ready) begin
         taken_a[taken_a_wr] <= cycle;
