@@ -350,11 +350,6 @@ the following table.
      - 2 requesters, ``MaxOutstanding`` 4
      - PDR
      - unbounded
-   * - The port drains to ``idle`` within 58 cycles of ``halt``
-     - ``cmx_rd_mux``
-     - 2 requesters, ``MaxOutstanding`` 4
-     - PDR
-     - unbounded
    * - Each saturating counter never wraps and stays at its maximum until
        cleared
      - ``cmx_csr``, ``cmx_screen_count``, ``cmx_post``, ``cmx_writer``
@@ -369,7 +364,7 @@ the following table.
      - DIM 8
      - PDR
      - unbounded
-   * - ``ABORT_DONE`` follows the abort within 61 cycles
+   * - ``ABORT_DONE`` follows the abort within 110 cycles
      - ``cmx_seq`` with ``cmx_csr``
      - DIM 8
      - PDR
@@ -392,13 +387,14 @@ The sequencer proofs replace ``cmx_desc_check`` by its five-stage timing
 with a free verdict. The idle reports of the read ports and the writer, the
 tile completions and the per-command counts are free inputs. For the abort
 bound the scratchpad takes a presented request within S = 8 cycles and
-answers a read within 32 cycles of taking it. The ports and the writer are
-abstracted to report idle from 58 cycles after ``halt`` rises until the
-flush, which the ``cmx_rd_mux`` drain proof shows for a read port (two
-queued reads, one held request and the last answer). The 61-cycle bound
-then covers the descriptor read and its validation. It lies well inside
-the 300 cycles of the specification, which also allow for the
-``cmx_stage_a`` and ``cmx_stage_b`` trackers not modelled here.
+answers a read within L = 32 cycles of taking it. The read ports and the
+writer are then assumed to report idle from 2L + 3S + 2 = 90 cycles after
+``halt`` rises until the flush. That allows a request held by an address
+generator to wait one answer for a free slot in ``cmx_rd_mux``, two queued
+requests to be taken and the last read to be answered. This drain time is
+argued, not proved. With it the bound of 110 cycles is proved, while a
+bound of 92 cycles fails. The proved bound lies well inside the 300 cycles
+of the specification.
 
 The writer proof takes its row times stride product from the writer's own
 multiplier and checks the operands (row ``m0 + r`` and ``c_stride``)
@@ -412,7 +408,6 @@ do not reach the drain control. The counter proof cuts the per-row
 saturation tally of ``cmx_post`` to a free value.
 
 Each property is also written as a concurrent assertion in a checker under
-``dv/bind``, bound into every instance of its unit. The checkers run in
-the top-level and unit simulations, where they compare against reference
-queues instead of tags. The abort checker applies the 300-cycle bound of
+``dv/bind``, bound into every instance of its unit. In simulation the
+checkers compare against reference queues instead of tags. The abort checker applies the 300-cycle bound of
 the specification only to aborts whose ports met the stall limits above.

@@ -29,8 +29,8 @@ module cmx_abort_sva #(
   // AcceptStall cycles and every read is answered within ReadLatency cycles,
   // so the check is dropped for an abort whose ports were slower.
   longint unsigned cycle;
-  longint unsigned taken_a      [MaxOpen];
-  longint unsigned taken_b      [MaxOpen];
+  longint unsigned taken_a    [MaxOpen];
+  longint unsigned taken_b    [MaxOpen];
   int unsigned     taken_a_wr;
   int unsigned     taken_a_rd;
   int unsigned     taken_b_wr;

@@ -4,13 +4,13 @@
 module cmx_drain_sva #(
     parameter int unsigned Dim = 32
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    flush_any,
-    input logic [Dim*Dim-1:0]      capture,
-    input logic [    Dim-1:0]      shift_row,
-    input logic                    shift_bottom,
-    input logic                    push_ready
+    input logic               clk,
+    input logic               rst_n,
+    input logic               flush_any,
+    input logic [Dim*Dim-1:0] capture,
+    input logic [    Dim-1:0] shift_row,
+    input logic               shift_bottom,
+    input logic               push_ready
 );
 
   // --------------------------------------------------------------------------
@@ -29,7 +29,8 @@ module cmx_drain_sva #(
       for (int row = 0; row < Dim; row++) begin
         for (int col = 0; col < Dim; col++) begin
           if (capture[row*Dim+col]) live_q[row*Dim+col] <= 1'b1;
-          else if (shift_row[row]) live_q[row*Dim+col] <= (row == 0) ? 1'b0 : live_q[(row-1)*Dim+col];
+          else if (shift_row[row])
+            live_q[row*Dim+col] <= (row == 0) ? 1'b0 : live_q[(row-1)*Dim+col];
         end
       end
     end

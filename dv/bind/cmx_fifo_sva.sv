@@ -5,16 +5,16 @@ module cmx_fifo_sva #(
     parameter type         data_t = logic,
     parameter int unsigned Depth  = 4
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       flush,
-    input logic                       push_valid,
-    input logic                       push_ready,
-    input data_t                      push_data,
-    input logic                       pop_valid,
-    input logic                       pop_ready,
-    input data_t                      pop_data,
-    input logic [$clog2(Depth+1)-1:0] count
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        flush,
+    input logic                        push_valid,
+    input logic                        push_ready,
+    input data_t                       push_data,
+    input logic                        pop_valid,
+    input logic                        pop_ready,
+    input data_t                       pop_data,
+    input logic  [$clog2(Depth+1)-1:0] count
 );
 
   localparam int unsigned CountWidth = $clog2(Depth + 1);
@@ -22,12 +22,12 @@ module cmx_fifo_sva #(
   // --------------------------------------------------------------------------
   // Reference queue
   // --------------------------------------------------------------------------
-  data_t                  model      [Depth];
-  int unsigned            model_head;
-  int unsigned            model_tail;
-  logic  [CountWidth-1:0] model_fill;
-  logic                   do_push;
-  logic                   do_pop;
+  data_t                        model      [Depth];
+  int unsigned                  model_head;
+  int unsigned                  model_tail;
+  logic        [CountWidth-1:0] model_fill;
+  logic                         do_push;
+  logic                         do_pop;
 
   assign do_push = push_valid && push_ready;
   assign do_pop  = pop_valid && pop_ready;

@@ -7,20 +7,20 @@ module cmx_rd_mux_sva #(
     parameter type         rd_req_t       = logic,
     parameter type         rd_rsp_t       = logic
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic    [                 NumReq-1:0]   req_valid,
-    input logic    [                 NumReq-1:0]   req_ready,
-    input rd_req_t [                 NumReq-1:0]   req,
-    input logic    [                 NumReq-1:0]   rsp_valid,
-    input rd_rsp_t                                 rsp,
-    input logic                                    port_req_valid,
-    input logic                                    port_req_ready,
-    input rd_req_t                                 port_req,
-    input logic                                    port_rsp_valid,
-    input rd_rsp_t                                 port_rsp,
-    input logic                                    idle,
-    input logic    [$clog2(MaxOutstanding+1)-1:0]  open_count
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic    [                  NumReq-1:0] req_valid,
+    input logic    [                  NumReq-1:0] req_ready,
+    input rd_req_t [                  NumReq-1:0] req,
+    input logic    [                  NumReq-1:0] rsp_valid,
+    input rd_rsp_t                                rsp,
+    input logic                                   port_req_valid,
+    input logic                                   port_req_ready,
+    input rd_req_t                                port_req,
+    input logic                                   port_rsp_valid,
+    input rd_rsp_t                                port_rsp,
+    input logic                                   idle,
+    input logic    [$clog2(MaxOutstanding+1)-1:0] open_count
 );
 
   localparam int unsigned QueueDepth = MaxOutstanding + 4;
@@ -29,18 +29,18 @@ module cmx_rd_mux_sva #(
   // --------------------------------------------------------------------------
   // Accepted reads in order
   // --------------------------------------------------------------------------
-  rd_req_t           issue_req  [QueueDepth];
-  int unsigned       issue_from [QueueDepth];
-  int unsigned       issue_wr;
-  int unsigned       port_ptr;
-  int unsigned       answer_ptr;
-  int unsigned       open_reads;
-  int unsigned       port_open;
-  int unsigned       grant;
-  logic              accept;
-  logic              rsp_seen_q;
-  rd_rsp_t           rsp_expect_q;
-  logic [NumReq-1:0] rsp_route;
+  rd_req_t                  issue_req    [QueueDepth];
+  int unsigned              issue_from   [QueueDepth];
+  int unsigned              issue_wr;
+  int unsigned              port_ptr;
+  int unsigned              answer_ptr;
+  int unsigned              open_reads;
+  int unsigned              port_open;
+  int unsigned              grant;
+  logic                     accept;
+  logic                     rsp_seen_q;
+  rd_rsp_t                  rsp_expect_q;
+  logic        [NumReq-1:0] rsp_route;
 
   assign accept = |(req_valid & req_ready);
 

@@ -4,27 +4,27 @@
 module cmx_seq_sva #(
     parameter int unsigned SlotWidth = 6
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                enable,
-    input logic                                accept,
-    input logic                                retire,
-    input logic                                status_wr,
-    input logic [                SlotWidth-1:0] status_wr_slot,
-    input logic [cmx_pkg::RingIdxWidth-1:0]    ring_head,
-    input logic                                head_wr,
-    input logic                                abort_done,
-    input logic                                desc_req_valid,
-    input logic                                tok_a_valid,
-    input logic                                tok_b_valid,
-    input logic                                tok_o_valid,
-    input logic                                cmd_start,
-    input logic [                       31:0] a_nan_count,
-    input logic [                       31:0] b_nan_count,
-    input logic [                       31:0] a_subnormal_count,
-    input logic [                       31:0] b_subnormal_count,
-    input logic [                       31:0] entry_nan_count,
-    input logic [                       31:0] entry_subnormal_count
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             enable,
+    input logic                             accept,
+    input logic                             retire,
+    input logic                             status_wr,
+    input logic [            SlotWidth-1:0] status_wr_slot,
+    input logic [cmx_pkg::RingIdxWidth-1:0] ring_head,
+    input logic                             head_wr,
+    input logic                             abort_done,
+    input logic                             desc_req_valid,
+    input logic                             tok_a_valid,
+    input logic                             tok_b_valid,
+    input logic                             tok_o_valid,
+    input logic                             cmd_start,
+    input logic [                     31:0] a_nan_count,
+    input logic [                     31:0] b_nan_count,
+    input logic [                     31:0] a_subnormal_count,
+    input logic [                     31:0] b_subnormal_count,
+    input logic [                     31:0] entry_nan_count,
+    input logic [                     31:0] entry_subnormal_count
 );
 
   // --------------------------------------------------------------------------
@@ -72,8 +72,11 @@ module cmx_seq_sva #(
       status_wr |-> open_q && !status_seen_q && status_wr_slot == slot_q)
   else $error("cmx_seq_sva: status entry repeated or at another slot");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !head_wr |=> ring_head == $past(ring_head) + cmx_pkg::RingIdxWidth'($past(retire)))
+  assert property (@(posedge clk) disable iff (!rst_n) !head_wr |=> ring_head == $past(
+      ring_head
+  ) + cmx_pkg::RingIdxWidth'($past(
+      retire
+  )))
   else $error("cmx_seq_sva: head moved other than by one retirement");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -98,21 +101,21 @@ endmodule
 bind cmx_seq cmx_seq_sva #(
     .SlotWidth(SlotWidth)
 ) u_seq_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .enable        (enable),
-    .accept        (accept),
-    .retire        (retire),
-    .status_wr     (status_wr),
-    .status_wr_slot(status_wr_slot),
-    .ring_head     (ring_head),
-    .head_wr       (head_wr),
-    .abort_done    (abort_done),
-    .desc_req_valid(desc_req_valid),
-    .tok_a_valid   (tok_a_valid),
-    .tok_b_valid   (tok_b_valid),
-    .tok_o_valid   (tok_o_valid),
-    .cmd_start     (cmd_start),
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .enable               (enable),
+    .accept               (accept),
+    .retire               (retire),
+    .status_wr            (status_wr),
+    .status_wr_slot       (status_wr_slot),
+    .ring_head            (ring_head),
+    .head_wr              (head_wr),
+    .abort_done           (abort_done),
+    .desc_req_valid       (desc_req_valid),
+    .tok_a_valid          (tok_a_valid),
+    .tok_b_valid          (tok_b_valid),
+    .tok_o_valid          (tok_o_valid),
+    .cmd_start            (cmd_start),
     .a_nan_count          (a_nan_count),
     .b_nan_count          (b_nan_count),
     .a_subnormal_count    (a_subnormal_count),

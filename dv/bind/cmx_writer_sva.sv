@@ -4,20 +4,20 @@
 module cmx_writer_sva #(
     parameter int unsigned Dim = 32
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  flush,
-    input cmx_pkg::cmx_desc_t                    cmd,
-    input logic                                  in_valid,
-    input logic                                  in_ready,
-    input logic [cmx_pkg::DimIdxWidth-1:0]       in_row,
-    input logic                                  in_last,
-    input cmx_pkg::cmx_tile_t                    in_tile,
-    input logic                                  in_poison,
-    input logic                                  wr_req_valid,
-    input logic                                  wr_req_ready,
-    input logic [cmx_pkg::AddrWidth-1:0]         wr_addr,
-    input logic [cmx_pkg::StrbWidth-1:0]         wr_strb
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          flush,
+    input cmx_pkg::cmx_desc_t                            cmd,
+    input logic                                          in_valid,
+    input logic                                          in_ready,
+    input logic               [cmx_pkg::DimIdxWidth-1:0] in_row,
+    input logic                                          in_last,
+    input cmx_pkg::cmx_tile_t                            in_tile,
+    input logic                                          in_poison,
+    input logic                                          wr_req_valid,
+    input logic                                          wr_req_ready,
+    input logic               [  cmx_pkg::AddrWidth-1:0] wr_addr,
+    input logic               [  cmx_pkg::StrbWidth-1:0] wr_strb
 );
 
   import cmx_pkg::*;
@@ -35,7 +35,7 @@ module cmx_writer_sva #(
   // --------------------------------------------------------------------------
   // Each valid row of a clean tile writes the beats that hold its valid
   // bytes, with strobes on exactly those bytes, in row order.
-  beat_t           expect_queue [QueueDepth];
+  beat_t           expect_queue  [QueueDepth];
   int unsigned     expect_wr;
   int unsigned     expect_rd;
   int unsigned     expect_count;
@@ -67,7 +67,9 @@ module cmx_writer_sva #(
         automatic longint unsigned out_bytes = longint'(cmx_out_bytes(cmd.out_fmt));
         automatic longint unsigned first_byte = longint'(in_tile.n0) * out_bytes;
         automatic longint unsigned end_byte = first_byte + longint'(in_tile.cols) * out_bytes;
-        automatic longint unsigned row_base = longint'(cmd.c_base) +
+        automatic
+        longint unsigned
+        row_base = longint'(cmd.c_base) +
             (longint'(in_tile.m0) + longint'(in_row)) * longint'(cmd.c_stride);
 
         tile_poison_q <= !in_last && (tile_poison_q || in_poison);
@@ -78,7 +80,7 @@ module cmx_writer_sva #(
             for (int y = 0; y < StrbWidth; y++) begin
               expected.strb[y] = (beat * 32 + y >= first_byte) && (beat * 32 + y < end_byte);
             end
-            expect_queue[(expect_wr + pushed) % QueueDepth] = expected;
+            expect_queue[(expect_wr+pushed)%QueueDepth] = expected;
             pushed++;
           end
         end

@@ -97,7 +97,7 @@ module fv_cmx_fifo #(
       assert (int'(u_dut.rd_ptr) < Depth);
       for (int i = 0; i < Depth; i++) begin
         if (i < int'(u_dut.fill)) begin
-          assert (u_dut.mem[(int'(u_dut.rd_ptr) + i) % Depth] == tag_t'(pop_tag + tag_t'(i)));
+          assert (u_dut.mem[(int'(u_dut.rd_ptr)+i)%Depth] == tag_t'(pop_tag + tag_t'(i)));
         end
       end
     end

@@ -28,14 +28,14 @@ module fv_cmx_rd_mux #(
   } rsp_t;
 
   // A tag is the requester index above its own request count
-  req_t [NumReq-1:0]         req;
-  logic [NumReq-1:0]         req_ready;
-  logic [NumReq-1:0]         rsp_valid;
-  rsp_t                      rsp;
-  logic                      port_req_valid;
-  req_t                      port_req;
-  rsp_t                      port_rsp;
-  logic                      idle;
+  req_t [NumReq-1:0]               req;
+  logic [NumReq-1:0]               req_ready;
+  logic [NumReq-1:0]               rsp_valid;
+  rsp_t                            rsp;
+  logic                            port_req_valid;
+  req_t                            port_req;
+  rsp_t                            port_rsp;
+  logic                            idle;
   logic [NumReq-1:0][SeqWidth-1:0] issue_count;
 
   for (genvar i = 0; i < NumReq; i++) begin : g_req

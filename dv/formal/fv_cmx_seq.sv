@@ -4,31 +4,31 @@
 module fv_cmx_seq
   import cmx_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input cmx_axil_req_t     axil_req,
-    input logic              desc_req_ready,
-    input logic              desc_rsp_valid,
-    input logic              desc_rsp_err,
-    input logic [BeatBits-1:0] desc_rsp_data,
-    input logic [       7:0] chk_code,
-    input logic              tok_a_ready,
-    input logic              tok_b_ready,
-    input logic              tok_o_ready,
-    input logic              tile_done,
-    input logic              tile_done_last,
-    input logic [      15:0] suppressed_count,
-    input logic [      31:0] sat_count,
-    input logic              nan_out,
-    input logic [      31:0] a_nan_count,
-    input logic [      31:0] a_subnormal_count,
-    input logic              a_nan_zeroed,
-    input logic [      31:0] b_nan_count,
-    input logic [      31:0] b_subnormal_count,
-    input logic              b_nan_zeroed,
-    input logic              rd_a_idle,
-    input logic              rd_b_idle,
-    input logic              wr_idle
+    input logic                         clk,
+    input logic                         rst_n,
+    input cmx_axil_req_t                axil_req,
+    input logic                         desc_req_ready,
+    input logic                         desc_rsp_valid,
+    input logic                         desc_rsp_err,
+    input logic          [BeatBits-1:0] desc_rsp_data,
+    input logic          [         7:0] chk_code,
+    input logic                         tok_a_ready,
+    input logic                         tok_b_ready,
+    input logic                         tok_o_ready,
+    input logic                         tile_done,
+    input logic                         tile_done_last,
+    input logic          [        15:0] suppressed_count,
+    input logic          [        31:0] sat_count,
+    input logic                         nan_out,
+    input logic          [        31:0] a_nan_count,
+    input logic          [        31:0] a_subnormal_count,
+    input logic                         a_nan_zeroed,
+    input logic          [        31:0] b_nan_count,
+    input logic          [        31:0] b_subnormal_count,
+    input logic                         b_nan_zeroed,
+    input logic                         rd_a_idle,
+    input logic                         rd_b_idle,
+    input logic                         wr_idle
 );
 
   localparam cmx_cfg_t Cfg = cmx_cfg(8);
@@ -38,38 +38,37 @@ module fv_cmx_seq
   // ==========================================================================
   // Registers and sequencer
   // ==========================================================================
-  logic                          enable;
-  logic                          abort;
-  logic [                  15:0] ring_base;
-  logic [      RingIdxWidth-1:0] ring_tail;
-  logic                          head_wr;
-  logic [      RingIdxWidth-1:0] head_wr_value;
-  logic [      RingIdxWidth-1:0] ring_head;
-  logic                          seq_idle;
-  logic                          seq_busy;
-  logic                          seq_aborting;
-  logic                          status_wr;
-  logic [         SlotWidth-1:0] status_wr_slot;
-  cmx_status_entry_t             status_wr_entry;
-  logic                          retire;
-  logic                          retire_irq;
-  logic                          retire_error;
-  logic                          abort_done;
-  logic                          desc_req_valid;
-  cmx_rd_req_t                   desc_req;
-  cmx_rd_rsp_t                   desc_rsp;
-  logic                          chk_in_valid;
-  logic                          chk_out_valid;
-  logic                          chk_busy;
-  cmx_desc_t                     cmd;
-  logic                          cmd_start;
-  logic                          flush;
-  logic                          halt;
-  logic                          tok_a_valid;
-  logic                          tok_b_valid;
-  logic                          tok_o_valid;
+  logic                                 enable;
+  logic                                 abort;
+  logic              [            15:0] ring_base;
+  logic              [RingIdxWidth-1:0] ring_tail;
+  logic                                 head_wr;
+  logic              [RingIdxWidth-1:0] head_wr_value;
+  logic              [RingIdxWidth-1:0] ring_head;
+  logic                                 seq_idle;
+  logic                                 seq_busy;
+  logic                                 seq_aborting;
+  logic                                 status_wr;
+  logic              [   SlotWidth-1:0] status_wr_slot;
+  cmx_status_entry_t                    status_wr_entry;
+  logic                                 retire;
+  logic                                 retire_irq;
+  logic                                 retire_error;
+  logic                                 abort_done;
+  logic                                 desc_req_valid;
+  cmx_rd_req_t                          desc_req;
+  cmx_rd_rsp_t                          desc_rsp;
+  logic                                 chk_in_valid;
+  logic                                 chk_out_valid;
+  logic                                 chk_busy;
+  cmx_desc_t                            cmd;
+  logic                                 cmd_start;
+  logic                                 flush;
+  logic                                 halt;
+  logic                                 tok_a_valid;
+  logic                                 tok_b_valid;
+  logic                                 tok_o_valid;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   cmx_csr #(
       .Cfg(Cfg)
   ) u_csr (
@@ -161,7 +160,6 @@ module fv_cmx_seq
       .rd_b_idle        (rd_b_idle),
       .wr_idle          (wr_idle)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Environment
@@ -200,16 +198,16 @@ module fv_cmx_seq
   // ==========================================================================
   // Command accounting
   // ==========================================================================
-  logic                 open_q;
-  logic                 status_seen_q;
-  logic [SlotWidth-1:0] slot_q;
-  logic                 accept;
-  logic [SlotWidth-1:0] accept_slot;
-  logic                 quiet_q;
-  logic                 checked_q;
+  logic                    open_q;
+  logic                    status_seen_q;
+  logic [   SlotWidth-1:0] slot_q;
+  logic                    accept;
+  logic [   SlotWidth-1:0] accept_slot;
+  logic                    quiet_q;
+  logic                    checked_q;
   logic [RingIdxWidth-1:0] head_q;
-  logic                 retire_q;
-  logic                 head_wr_q;
+  logic                    retire_q;
+  logic                    head_wr_q;
 
   // A prefetched command is accepted in the cycle its predecessor retires
   assign accept      = u_dut.accept;
@@ -282,14 +280,16 @@ module fv_cmx_seq
   // Abort bound
   // ==========================================================================
   // The port holds a request at most AcceptStall cycles and answers a read
-  // at most ReadLatency cycles after taking it. The units behind the other
-  // idle inputs are abstracted: each reports idle from PortQuiet cycles after
-  // halt rises until the flush, which covers two queued reads per port, a
-  // held request and the last answer.
+  // at most ReadLatency cycles after taking it. The units behind the idle
+  // inputs are abstracted: each reports idle from PortQuiet cycles after
+  // halt rises until the flush. That allows a held request to wait one
+  // answer for a free slot, two queued requests to be taken and the last
+  // read to be answered.
   localparam int unsigned AcceptStall = 8;
   localparam int unsigned ReadLatency = 32;
-  localparam int unsigned PortQuiet = 3 * AcceptStall + ReadLatency + 2;
-  localparam int unsigned AbortBound = 61;
+  localparam int unsigned QuietMargin = 2;
+  localparam int unsigned PortQuiet = 2 * ReadLatency + 3 * AcceptStall + QuietMargin;
+  localparam int unsigned AbortBound = 110;
 
   logic [7:0] halt_age_q;
   logic [7:0] abort_age_q;

@@ -4,16 +4,16 @@
 module fv_cmx_writer
   import cmx_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             flush,
-    input logic             halt,
-    input logic             cmd_start,
-    input cmx_desc_t        new_cmd,
-    input logic             in_valid,
-    input cmx_tile_t        new_tile,
-    input logic             new_poison,
-    input logic             wr_req_ready
+    input logic      clk,
+    input logic      rst_n,
+    input logic      flush,
+    input logic      halt,
+    input logic      cmd_start,
+    input cmx_desc_t new_cmd,
+    input logic      in_valid,
+    input cmx_tile_t new_tile,
+    input logic      new_poison,
+    input logic      wr_req_ready
 );
 
   localparam cmx_cfg_t Cfg = cmx_cfg(8);
@@ -45,16 +45,16 @@ module fv_cmx_writer
   // ==========================================================================
   // Each tile arrives as DIM rows from the bottom up, with one token and one
   // poison flag for all of them, as cmx_post presents it.
-  cmx_tile_t              tile_q;
-  logic                   poison_q;
-  logic [DimIdxWidth-1:0] row_q;
-  logic                   mid_tile_q;
-  cmx_tile_t              in_tile;
-  logic                   in_poison;
-  logic [DimIdxWidth-1:0] in_row;
-  logic                   in_last;
-  logic                   in_ready;
-  logic                   take_row;
+  cmx_tile_t                   tile_q;
+  logic                        poison_q;
+  logic      [DimIdxWidth-1:0] row_q;
+  logic                        mid_tile_q;
+  cmx_tile_t                   in_tile;
+  logic                        in_poison;
+  logic      [DimIdxWidth-1:0] in_row;
+  logic                        in_last;
+  logic                        in_ready;
+  logic                        take_row;
 
   assign in_tile   = mid_tile_q ? tile_q : new_tile;
   assign in_poison = mid_tile_q ? poison_q : new_poison;
@@ -87,7 +87,6 @@ module fv_cmx_writer
   logic    wr_req_valid;
   cmx_wr_req_t wr_req;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   cmx_writer #(
       .Cfg(Cfg)
   ) u_dut (
@@ -112,7 +111,6 @@ module fv_cmx_writer
       .suppressed_count(),
       .idle            ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Environment
@@ -134,7 +132,9 @@ module fv_cmx_writer
       // A command starts on an empty writer and gets no row until the
       // registered command fields have settled
       assume (!cmd_start || (!u_dut.s1_valid && !u_dut.r_valid && u_dut.out_empty &&
-                             !mid_tile_q && command_ok(new_cmd)));
+                             !mid_tile_q && command_ok(
+          new_cmd
+      )));
       assume (!in_valid || (since_start_q == 2'd3 && !cmd_start));
       assume (!(cmd_start && flush));
       // Tokens of the command's tile loop
@@ -162,19 +162,19 @@ module fv_cmx_writer
     logic [StrbWidth-1:0]     strb;
   } expect_t;
 
-  expect_t  [QueueDepth-1:0] expect_queue;
-  logic     [AddrWidth-1:0]  product_queue [QueueDepth];
-  logic     [           2:0] expect_wr;
-  logic     [           2:0] expect_rd;
-  logic     [           2:0] product_wr;
-  logic     [           3:0] expect_count;
-  expect_t                   row_expect;
-  wide_t                     byte_offset;
-  wide_t                     valid_bytes;
-  logic                      row_writes;
-  logic                      row_loads;
-  logic [DimFieldWidth-1:0]  last_row_q;
-  logic [AddrWidth-1:0]      last_base_q;
+  expect_t [   QueueDepth-1:0] expect_queue;
+  logic    [    AddrWidth-1:0] product_queue[QueueDepth];
+  logic    [              2:0] expect_wr;
+  logic    [              2:0] expect_rd;
+  logic    [              2:0] product_wr;
+  logic    [              3:0] expect_count;
+  expect_t                     row_expect;
+  wide_t                       byte_offset;
+  wide_t                       valid_bytes;
+  logic                        row_writes;
+  logic                        row_loads;
+  logic    [DimFieldWidth-1:0] last_row_q;
+  logic    [    AddrWidth-1:0] last_base_q;
 
   assign byte_offset = wide_t'(in_tile.n0) * out_bytes;
   assign valid_bytes = wide_t'(in_tile.cols) * out_bytes;
@@ -221,8 +221,8 @@ module fv_cmx_writer
   // ==========================================================================
   // Properties
   // ==========================================================================
-  expect_t              head;
-  logic [AddrWidth-1:0] head_product;
+  expect_t                 head;
+  logic    [AddrWidth-1:0] head_product;
 
   assign head         = expect_queue[expect_rd];
   assign head_product = product_queue[expect_rd];

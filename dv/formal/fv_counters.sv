@@ -4,41 +4,41 @@
 module fv_counters
   import cmx_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       flush,
-    input logic                       cmd_start,
-    input cmx_desc_t                  cmd,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                flush,
+    input logic                                cmd_start,
+    input cmx_desc_t                           cmd,
     // cmx_csr
-    input cmx_axil_req_t              axil_req,
-    input logic                       status_wr,
-    input logic [               2:0]  status_wr_slot,
-    input cmx_status_entry_t          status_wr_entry,
-    input logic                       retire,
-    input logic                       retire_irq,
-    input logic                       retire_error,
-    input logic                       abort_done,
-    input logic                       seq_busy,
-    input logic                       wf_launch,
+    input cmx_axil_req_t                       axil_req,
+    input logic                                status_wr,
+    input logic              [            2:0] status_wr_slot,
+    input cmx_status_entry_t                   status_wr_entry,
+    input logic                                retire,
+    input logic                                retire_irq,
+    input logic                                retire_error,
+    input logic                                abort_done,
+    input logic                                seq_busy,
+    input logic                                wf_launch,
     // cmx_screen_count
-    input logic                       beat_valid,
-    input logic [               3:0]  beat_nans,
-    input logic [               3:0]  beat_subnormals,
-    input logic                       beat_zeroed,
+    input logic                                beat_valid,
+    input logic              [            3:0] beat_nans,
+    input logic              [            3:0] beat_subnormals,
+    input logic                                beat_zeroed,
     // cmx_writer
-    input logic                       halt,
-    input logic                       in_valid,
-    input logic [DimIdxWidth-1:0]     in_row,
-    input logic                       in_last,
-    input cmx_tile_t                  in_tile,
-    input logic                       in_poison,
-    input logic                       wr_req_ready,
+    input logic                                halt,
+    input logic                                in_valid,
+    input logic              [DimIdxWidth-1:0] in_row,
+    input logic                                in_last,
+    input cmx_tile_t                           in_tile,
+    input logic                                in_poison,
+    input logic                                wr_req_ready,
     // cmx_post
-    input logic                       tok_valid,
-    input cmx_tile_t                  tok,
-    input logic                       dr_valid,
-    input logic                       dr_last,
-    input logic                       out_ready
+    input logic                                tok_valid,
+    input cmx_tile_t                           tok,
+    input logic                                dr_valid,
+    input logic                                dr_last,
+    input logic                                out_ready
 );
 
   localparam cmx_cfg_t Cfg = '{
@@ -58,7 +58,6 @@ module fv_counters
   // ==========================================================================
   // Only the counters are observed, so every other output is left open and
   // its logic drops out of the model.
-  /* verilator lint_off PINCONNECTEMPTY */
   cmx_csr #(
       .Cfg(Cfg)
   ) u_csr (
@@ -168,7 +167,6 @@ module fv_counters
       .sat_count (sat_count),
       .nan_out   ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Reset at the start
@@ -186,14 +184,14 @@ module fv_counters
   // ==========================================================================
   typedef logic [NumCounters-1:0][31:0] csr_words_t;
 
-  csr_words_t  csr_words;
-  csr_words_t  csr_words_q;
-  logic        checked_q;
-  logic        clear_q;
-  logic [31:0] nan_count_q;
-  logic [31:0] subnormal_count_q;
-  logic [15:0] suppressed_count_q;
-  logic [31:0] sat_count_q;
+  csr_words_t        csr_words;
+  csr_words_t        csr_words_q;
+  logic              checked_q;
+  logic              clear_q;
+  logic       [31:0] nan_count_q;
+  logic       [31:0] subnormal_count_q;
+  logic       [15:0] suppressed_count_q;
+  logic       [31:0] sat_count_q;
 
   always_comb begin
     for (int i = 0; i < NumCounters; i++) csr_words[i] = u_csr.counter_q[i];
@@ -214,11 +212,13 @@ module fv_counters
     sat_count_q        <= sat_count;
   end
 
-  function automatic logic holds_or_grows32(input logic [31:0] current, input logic [31:0] previous);
+  function automatic logic holds_or_grows32(input logic [31:0] current,
+                                            input logic [31:0] previous);
     return current >= previous && (previous != '1 || current == '1);
   endfunction
 
-  function automatic logic holds_or_grows16(input logic [15:0] current, input logic [15:0] previous);
+  function automatic logic holds_or_grows16(input logic [15:0] current,
+                                            input logic [15:0] previous);
     return current >= previous && (previous != '1 || current == '1);
   endfunction
 
@@ -228,17 +228,22 @@ module fv_counters
   // A counter never wraps, and once at its maximum it stays there until the
   // next clear (command start, flush or reset).
   for (genvar i = 0; i < NumCounters; i++) begin : g_csr
-    assert property (@(posedge clk) !rst_n || !checked_q ||
-                     holds_or_grows32(csr_words[i], csr_words_q[i]));
+    assert property (@(posedge clk) !rst_n || !checked_q || holds_or_grows32(
+        csr_words[i], csr_words_q[i]
+    ));
   end
 
-  assert property (@(posedge clk) !rst_n || !checked_q || clear_q ||
-                   holds_or_grows32(nan_count, nan_count_q));
-  assert property (@(posedge clk) !rst_n || !checked_q || clear_q ||
-                   holds_or_grows32(subnormal_count, subnormal_count_q));
-  assert property (@(posedge clk) !rst_n || !checked_q || clear_q ||
-                   holds_or_grows16(suppressed_count, suppressed_count_q));
-  assert property (@(posedge clk) !rst_n || !checked_q || clear_q ||
-                   holds_or_grows32(sat_count, sat_count_q));
+  assert property (@(posedge clk) !rst_n || !checked_q || clear_q || holds_or_grows32(
+      nan_count, nan_count_q
+  ));
+  assert property (@(posedge clk) !rst_n || !checked_q || clear_q || holds_or_grows32(
+      subnormal_count, subnormal_count_q
+  ));
+  assert property (@(posedge clk) !rst_n || !checked_q || clear_q || holds_or_grows16(
+      suppressed_count, suppressed_count_q
+  ));
+  assert property (@(posedge clk) !rst_n || !checked_q || clear_q || holds_or_grows32(
+      sat_count, sat_count_q
+  ));
 
 endmodule

@@ -22,16 +22,16 @@ module fv_drain
   // ==========================================================================
   // Feed and array
   // ==========================================================================
-  logic                            a_col_ready;
-  logic                            b_row_ready;
-  logic          [Dim-1:0][   7:0] wf_a;
-  logic          [Dim-1:0][   7:0] wf_b;
-  cmx_wf_flags_t [Dim-1:0]         wf_flags;
-  logic                            drain_free;
-  logic                            wf_launch;
-  logic                            dr_valid;
-  logic                            dr_last;
-  cmx_desc_t                       cmd;
+  logic                         a_col_ready;
+  logic                         b_row_ready;
+  logic          [Dim-1:0][7:0] wf_a;
+  logic          [Dim-1:0][7:0] wf_b;
+  cmx_wf_flags_t [Dim-1:0]      wf_flags;
+  logic                         drain_free;
+  logic                         wf_launch;
+  logic                         dr_valid;
+  logic                         dr_last;
+  cmx_desc_t                    cmd;
 
   assign cmd = '0;
 
@@ -59,7 +59,6 @@ module fv_drain
       .wf_launch   (wf_launch)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
   cmx_pe_array #(
       .Cfg(Cfg)
   ) u_array (
@@ -79,7 +78,6 @@ module fv_drain
       .dr_last   (dr_last),
       .dr_poison ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Environment
