@@ -29,6 +29,18 @@
 
 #define CMX_ID_VALUE             0x434D5801u
 
+/* ---- Reset values -------------------------------------------------------- */
+#define CMX_CTRL_RESET           0x00000000u
+#define CMX_STATUS_RESET         0x00000004u
+#define CMX_RING_BASE_RESET      0x00000000u
+#define CMX_RING_HEAD_RESET      0x00000000u
+#define CMX_RING_TAIL_RESET      0x00000000u
+#define CMX_INT_STATUS_RESET     0x00000000u
+#define CMX_INT_ENABLE_RESET     0x00000000u
+#define CMX_CNT_RESET            0x00000000u
+#define CMX_CONFIG_VALUE(dim) \
+  (((uint32_t)(dim) & 0xFFu) | (64u << 8) | (32u << 16) | (54u << 24))
+
 /* ---- Register fields ----------------------------------------------------- */
 #define CMX_CONFIG_DIM(v)        ((v) & 0xFFu)
 #define CMX_CONFIG_RING(v)       (((v) >> 8) & 0xFFu)
@@ -50,6 +62,9 @@
 #define CMX_INT_CMD_ERROR        (1u << 1)
 #define CMX_INT_ABORT_DONE       (1u << 2)
 #define CMX_INT_DOORBELL_ERROR   (1u << 3)
+#define CMX_INT_MASK             0xFu
+
+#define CMX_CNT_MAX              0xFFFFFFFFu
 
 /* ---- Status codes and flags ---------------------------------------------- */
 #define CMX_ST_OK                0x00u
@@ -63,13 +78,21 @@
 #define CMX_ST_BAD_REGION        0x14u
 #define CMX_ST_BAD_OVERLAP       0x15u
 
+/* Status entry words */
+#define CMX_ENTRY_WORD_STATUS      0u
+#define CMX_ENTRY_WORD_NANS        1u
+#define CMX_ENTRY_WORD_SUBNORMALS  2u
+#define CMX_ENTRY_WORD_SATURATIONS 3u
+#define CMX_ENTRY_WORDS            4u
+
+/* Word 0 fields. The flags are bit masks of word 0. */
 #define CMX_ENTRY_CODE(w0)       ((w0) & 0xFFu)
-#define CMX_ENTRY_FLAGS(w0)      (((w0) >> 8) & 0xFFu)
 #define CMX_ENTRY_SUPPRESSED(w0) (((w0) >> 16) & 0xFFFFu)
-#define CMX_FLAG_NAN_ZEROED      (1u << 0)
-#define CMX_FLAG_NAN_OUT         (1u << 1)
-#define CMX_FLAG_SATURATED       (1u << 2)
-#define CMX_FLAG_SUPPRESSED      (1u << 3)
+#define CMX_ENTRY_SUPPRESSED_MAX 0xFFFFu
+#define CMX_FLAG_NAN_ZEROED      (1u << 8)
+#define CMX_FLAG_NAN_OUT         (1u << 9)
+#define CMX_FLAG_SATURATED       (1u << 10)
+#define CMX_FLAG_SUPPRESSED      (1u << 11)
 
 /* ---- Descriptor encodings ------------------------------------------------ */
 #define CMX_OP_GEMM              1u
@@ -87,6 +110,12 @@
 #define CMX_BEAT_BYTES           32u
 #define CMX_SPAD_BEATS           65536u
 #define CMX_PARAM_BYTES          8u
+
+/* Parameter record bytes */
+#define CMX_PARAM_BIAS_OFFSET    0u
+#define CMX_PARAM_SCALE_OFFSET   4u
+#define CMX_PARAM_SHIFT_OFFSET   6u
+#define CMX_PARAM_SHIFT_MASK     0x3Fu
 
 /* Descriptor, one 32-byte beat. Word w sits at bytes 4w to 4w+3. */
 typedef struct {
