@@ -9,7 +9,7 @@ from fractions import Fraction
 import ml_dtypes
 import numpy as np
 
-from check_int import decode, retired_commands, stray_writes
+from check_int import declaration_problem, decode, retired_commands, stray_writes
 
 SPAD_BYTES = 65536 * 32
 OP_GEMM = 1
@@ -318,6 +318,8 @@ def main():
     tally = {"skipped": 0}
     for record, event in retired_commands(args.trace, tally):
         d = decode(record.words)
+
+        # E4M3 inputs or a float output, retired OK by the model and the engine
         if not selected(d):
             continue
         if record.code != 0 or event.code not in (-1, 0):
@@ -337,7 +339,10 @@ def main():
             passed += 1
 
     print(f"{passed} passed, {failed} failed, {tally['skipped']} skipped")
-    return 1 if failed else 0
+    problem = declaration_problem(tally, passed + failed, "fp8_commands")
+    if problem:
+        print(f"FAIL {problem}")
+    return 1 if failed or problem else 0
 
 
 if __name__ == "__main__":

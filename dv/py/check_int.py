@@ -34,6 +34,12 @@ class Retire:
         self.region = None
 
 
+class Declare:
+    def __init__(self, int_commands, fp8_commands):
+        self.int_commands = int_commands
+        self.fp8_commands = fp8_commands
+
+
 def read_region(lines, header):
     _, name, lo, hi = header.split()
     lo = int(lo)
@@ -74,6 +80,8 @@ def read_trace(path):
                     elif line.startswith("endretire"):
                         break
                 events.append(record)
+            elif fields[0] == "declare" and len(fields) == 3:
+                events.append(Declare(int(fields[1]), int(fields[2])))
             else:
                 raise ValueError(f"unexpected trace line: {line.strip()}")
     return events
@@ -242,10 +250,15 @@ def retired_commands(path, tally):
     """Yields each executed command of a trace with its retirement, in order.
 
     A slot executed again before it retired adds one to tally["skipped"], and
-    tally["unretired"] is left holding the commands that never retired.
+    tally["unretired"] is left holding the commands that never retired. The
+    test's declarations are collected in tally["declared"].
     """
     pending = {}
+    tally["declared"] = []
     for event in read_trace(path):
+        if isinstance(event, Declare):
+            tally["declared"].append(event)
+            continue
         if isinstance(event, Exec):
             if event.slot in pending:
                 tally["skipped"] += 1
@@ -257,6 +270,23 @@ def retired_commands(path, tally):
     tally["unretired"] = len(pending)
 
 
+def declaration_problem(tally, checked, field):
+    """Compares the commands checked with the count the test declared.
+
+    Returns None when the trace holds exactly one declaration and the checker
+    found at least the declared number of commands, else the reason.
+    """
+    declared = tally["declared"]
+    if not declared:
+        return "the trace declares no checked commands"
+    if len(declared) > 1:
+        return f"the trace holds {len(declared)} declarations"
+    wanted = getattr(declared[0], field)
+    if checked < wanted:
+        return f"{checked} commands checked, {wanted} declared"
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check integer commands of a model trace.")
     parser.add_argument("trace")
@@ -266,6 +296,8 @@ def main():
     tally = {"skipped": 0}
     for record, event in retired_commands(args.trace, tally):
         d = decode(record.words)
+
+        # integer inputs, INT8 output, retired OK by the model and the engine
         if (
             record.code != 0
             or event.code not in (-1, 0)
@@ -286,7 +318,10 @@ def main():
 
     skipped = tally["skipped"] + tally["unretired"]
     print(f"{passed} passed, {failed} failed, {skipped} skipped")
-    return 1 if failed or passed == 0 else 0
+    problem = declaration_problem(tally, passed + failed, "int_commands")
+    if problem:
+        print(f"FAIL {problem}")
+    return 1 if failed or problem else 0
 
 
 if __name__ == "__main__":

@@ -429,6 +429,47 @@ class tb_env #(
   endfunction
 
   // ==========================================================================
+  // Checker declarations
+  // ==========================================================================
+  // The NumPy checker takes integer inputs with an INT8 output, the FP8
+  // checker E4M3 inputs or a float output. Each checks only the commands that
+  // both the model and the engine retire OK, so a test declares at least that
+  // many of each and a checker that finds fewer fails the run.
+  bit          checked_declared;
+  int unsigned declared_int;
+  int unsigned declared_fp8;
+
+  // Data commands staged with intent OK or -1, by the checker that takes them
+  int unsigned staged_int;
+  int unsigned staged_fp8;
+
+  function automatic bit fp8_checked(input cmx_desc_t desc);
+    return desc.in_fmt == IN_E4_E4 || desc.out_fmt != OUT_I8;
+  endfunction
+
+  function automatic void declare_checked(input int unsigned int_commands,
+                                          input int unsigned fp8_commands);
+    if (checked_declared) fail("checked commands declared twice");
+    checked_declared = 1;
+    declared_int     = int_commands;
+    declared_fp8     = fp8_commands;
+  endfunction
+
+  // The model writes the trace through its own handle, so the line is appended
+  // once the model has closed it
+  function automatic void write_declaration();
+    int file;
+    if (!checked_declared) return;
+    file = $fopen(trace_path, "a");
+    if (file == 0) begin
+      fail($sformatf("cannot append to the trace %s", trace_path));
+      return;
+    end
+    $fdisplay(file, "declare %0d %0d", declared_int, declared_fp8);
+    $fclose(file);
+  endfunction
+
+  // ==========================================================================
   // Engine control
   // ==========================================================================
   task automatic engine_start(input logic [15:0] base, input logic [3:0] int_enable = 4'h0);
@@ -447,6 +488,10 @@ class tb_env #(
     intent_code[slot] = intent;
     exec_done[slot]   = 0;
     staged_tail       = staged_tail + 1;
+    if (intent < 0 || intent == ST_OK) begin
+      if (fp8_checked(desc)) staged_fp8++;
+      else staged_int++;
+    end
   endtask
 
   task automatic doorbell(output longint unsigned taken, input int gap = -1);
@@ -893,7 +938,10 @@ class tb_env #(
     reg_read(RegCntErrors, value);
     if (value != retired_errors)
       fail($sformatf("CNT_ERRORS is %0d, %0d retired with an error", value, retired_errors));
-    if (trace_path != "") cmx_trace_close();
+    if (trace_path != "") begin
+      cmx_trace_close();
+      write_declaration();
+    end
 
     outcome = $sformatf("%s dim=%0d seed=%0d", test_name, Dim, seed);
     if (error_count == 0)
@@ -944,6 +992,11 @@ class tb_env #(
     retired           = 0;
     retired_errors    = 0;
     entries_open      = 0;
+    checked_declared  = 0;
+    declared_int      = 0;
+    declared_fp8      = 0;
+    staged_int        = 0;
+    staged_fp8        = 0;
     reset_epoch       = 0;
     last_write_cycle  = 0;
     for (int slot = 0; slot < int'(RingSlots); slot++) begin

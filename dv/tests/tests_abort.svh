@@ -72,6 +72,7 @@ task automatic test_prefetch_pause();
   cmx_desc_t       desc;
   longint unsigned taken;
 
+  declare_checked(6, 1);
   engine_start(16'h0000);
   for (int i = 0; i < 5; i++) stage(make_gemm(Dim, Dim, 32));
   stage(make_gemm(4 * Dim, 2 * Dim, 256));
@@ -110,6 +111,7 @@ task automatic test_abort_stalled();
   int              slot;
   int unsigned     limit;
 
+  declare_checked(4, 0);
   engine_start(16'h0000, 4'b0100);
 
   // operand read stalled on port A, then on port B
@@ -189,6 +191,7 @@ task automatic test_abort_enable();
   logic            [31:0] head;
   logic            [31:0] value;
 
+  declare_checked(3, 0);
   engine_start(16'h0000, 4'b0100);
 
   // ENABLE written between the abort and ABORT_DONE is ignored
@@ -302,4 +305,7 @@ task automatic test_abort_sweep();
     $display("SWEEP pass %0d: command length %0d cycles, last offset %0d", pass, length, offset);
   end
   result_note = $sformatf(" abort_done<=%0d", worst);
+
+  // Only the last of the three commands staged per offset must complete
+  declare_checked(2 + (staged_int - 2) / 3, 0);
 endtask

@@ -21,6 +21,7 @@ task automatic test_regs();
       12'hFFC
   };
 
+  declare_checked(0, 0);
   // reset values
   reg_expect(RegId, CmxIdValue);
   reg_expect(RegConfig, {8'd54, 8'd32, 8'd64, 8'(Dim)});
@@ -110,6 +111,7 @@ task automatic test_doorbell();
   cmx_desc_t desc;
   longint unsigned taken;
 
+  declare_checked(68, 0);
   ring_base = 16'h0000;
   reg_write(RegIntEnable, 32'h0);
 
@@ -212,6 +214,7 @@ task automatic test_coincident();
   longint unsigned        write_taken;
   int unsigned            same_cycle;
 
+  declare_checked(0, 0);
   same_cycle = 0;
   tracker_on = 0;
   wait_cycles(10);

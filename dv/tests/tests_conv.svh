@@ -161,6 +161,7 @@ endtask
 // ============================================================================
 task automatic test_conv_kernels();
   conv_shape_t shape;
+  declare_checked(8, 0);
   engine_start(16'h0000);
 
   // 1 x 1, 3 x 3, 7 x 7
@@ -185,6 +186,7 @@ endtask
 
 task automatic test_conv_channels();
   int channels[] = '{1, 3, 31, 32, 33, 40, 64, 65, 96};
+  declare_checked(18, 0);
   engine_start(16'h0000);
   foreach (channels[i]) begin
     submit(conv_make(6, 5, channels[i], Dim + 1 + i, 3, 3, 1, 1, 1, 1));
@@ -198,6 +200,7 @@ endtask
 // Stride, dilation and padding
 // ============================================================================
 task automatic test_conv_strides();
+  declare_checked(19, 0);
   engine_start(16'h0000);
 
   // every stride with every dilation
@@ -218,6 +221,7 @@ endtask
 task automatic test_conv_padding();
   int unsigned oh;
   int unsigned ow;
+  declare_checked(21, 0);
   engine_start(16'h0000);
 
   // every top and left padding
@@ -245,6 +249,7 @@ endtask
 // Output shapes
 // ============================================================================
 task automatic test_conv_shapes();
+  declare_checked(11, 0);
   engine_start(16'h0000);
 
   // OW that does not divide M, and M off the DIM grid
@@ -274,6 +279,7 @@ endtask
 task automatic test_conv_int4();
   conv_shape_t shape;
   int          columns[] = '{1, 2, 3, 2 * Dim + 1, 70};
+  declare_checked(6, 2);
   engine_start(16'h0000);
   foreach (columns[i]) begin
     shape = conv_shape(7, 6, (i % 2 == 0) ? 40 : 3, columns[i], 3, 3, 1 + i % 2, 1, 1, 1);
@@ -297,6 +303,7 @@ endtask
 task automatic test_conv_fp8();
   conv_shape_t shape;
   cmx_desc_t   desc;
+  declare_checked(0, 9);
   engine_start(16'h0000);
 
   // every output format with subnormal inputs
@@ -345,6 +352,7 @@ task automatic test_conv_validation();
   int                image_bad[] = '{0, 4097, 8191};
   int                step_bad [] = '{0, 5, 6, 7};
 
+  declare_checked(0, 0);
   engine_start(16'h0000);
   ring_only = 1;
 
@@ -526,6 +534,7 @@ endtask
 task automatic test_conv_region_end();
   cmx_desc_t desc;
   longint    span;
+  declare_checked(4, 0);
   engine_start(16'h0000);
   alloc_range(16'h0040, 16'hC000);
 
@@ -636,6 +645,7 @@ task automatic test_conv_read_error();
   int          slot;
   int unsigned tiles [2];
 
+  declare_checked(3, 0);
   engine_start(16'h0000);
   slot        = int'(staged_tail[5:0]);
 
@@ -804,4 +814,5 @@ task automatic test_conv_sweep();
     submit(random_conv_shape());
   end
   conv_recycle();
+  declare_checked(staged_int, staged_fp8);
 endtask

@@ -157,6 +157,7 @@ task automatic test_err_precedence();
   codes.push_back(ST_BAD_REGION);
   names.push_back("region>overlap");
 
+  declare_checked(11, 0);
   engine_start(16'h0000, 4'b0010);
   alloc_range(16'h5000, 16'hE000);
   forbid_lo.push_back(16'h0040);
@@ -318,6 +319,7 @@ task automatic test_err_read_faults();
   longint unsigned total = 0;
   longint unsigned taken;
 
+  declare_checked(4, 3);
   engine_start(16'h0100);
   alloc_range(16'h0140, 16'hF000);
 
@@ -618,11 +620,18 @@ task automatic test_err_abort_points();
   abort_offsets();
   abort_compute_and_drain();
   abort_idle();
+
+  // Each offset stages two commands and the second completes. The compute,
+  // drain and idle aborts stage seven, of which four complete.
+  declare_checked(4 + (staged_int - 7) / 2, 0);
 endtask
 
 task automatic test_err_abort_retire();
   engine_start(16'h0000, 4'b0100);
   abort_at_retire();
+
+  // Each abort stages two commands and misses one of them
+  declare_checked(2 + (staged_int - 2) / 2, 0);
 endtask
 
 // ============================================================================
@@ -643,6 +652,7 @@ task automatic test_err_doorbells();
   logic     [ 1:0] resp;
   longint unsigned taken;
 
+  declare_checked(5, 0);
   engine_start(16'h0000);
 
   // tail overflow on an empty ring
@@ -763,6 +773,7 @@ task automatic test_err_reset_points();
   int unsigned           reads_before;
   int                    slot;
 
+  declare_checked(5, 0);
   engine_start(16'h0000);
 
   // during compute
@@ -1113,12 +1124,16 @@ task automatic test_err_coincident();
   coincide_entry_read(0);
   coincide_entry_read(1);
   reg_write(RegIntEnable, 32'h0);
+  declare_checked(staged_int, staged_fp8);
 endtask
 
 task automatic test_err_enable_retire();
   engine_start(16'h0000);
   coincide_enable_clear();
   reg_write(RegIntEnable, 32'h0);
+
+  // The second command of a pass may be rewritten with a BF16 output
+  declare_checked(2 + (staged_int - 2) / 2, 0);
 endtask
 
 // ============================================================================
@@ -1139,6 +1154,7 @@ task automatic test_err_counters();
   int              bad_beat;
   int              count;
 
+  declare_checked(4, 3);
   engine_start(16'h0000);
   vif.stall_a_pct = 10;
   vif.stall_b_pct = 10;

@@ -11,6 +11,7 @@ task automatic test_read_errors();
   int        slot;
   longint    beat;
 
+  declare_checked(2, 0);
   engine_start(16'h0000);
 
   // last A beat of the last tile
@@ -74,6 +75,7 @@ task automatic test_param_edge();
   cmx_desc_t desc;
   int        table_base;
 
+  declare_checked(2, 1);
   engine_start(16'h0100);
   alloc_range(16'h0140, 16'hF000);
 
@@ -114,6 +116,7 @@ task automatic test_nan_rows();
   cmx_desc_t desc;
   int        out_fmts[] = '{OUT_FP32, OUT_E4M3, OUT_BF16, OUT_I8};
 
+  declare_checked(0, 17);
   engine_start(16'h0000);
   for (int policy = 0; policy < 2; policy++) begin
     foreach (out_fmts[i]) begin
@@ -168,6 +171,7 @@ task automatic test_reset_traffic();
   longint unsigned        write_taken;
   longint unsigned        release_cycle;
 
+  declare_checked(4, 0);
   engine_start(16'h0000);
   random_traffic();
 

@@ -125,6 +125,7 @@ task automatic test_gemm_single();
   logic            [31:0] value;
   longint unsigned        seen;
 
+  declare_checked(5, 0);
   engine_start(16'h0000, 4'b0001);
   submit(make_gemm(Dim, Dim, 64));
   wait_retired();
@@ -164,6 +165,7 @@ endtask
 // Every tile takes exactly K wavefronts
 task automatic test_gemm_multi();
   logic [31:0] value;
+  declare_checked(3, 0);
   engine_start(16'h0000);
   submit(make_gemm(2 * Dim, 2 * Dim, 96));
   submit(make_gemm(3 * Dim, 2 * Dim, 100));
@@ -175,6 +177,7 @@ task automatic test_gemm_multi();
 endtask
 
 task automatic test_gemm_edge();
+  declare_checked(3, 4);
   engine_start(16'h0000);
   submit(make_gemm(Dim + 1, Dim + 3, 40, IN_I8_I8, OUT_I8));
   submit(make_gemm(1, 2 * Dim + 1, 33, IN_I8_I8, OUT_E4M3));
@@ -189,6 +192,7 @@ endtask
 // K = 1 with M = 33 and the largest bias saturates every valid element
 task automatic test_gemm_k1_m33();
   cmx_desc_t desc;
+  declare_checked(2, 2);
   engine_start(16'h0000);
 
   desc = make_gemm(33, Dim + 5, 1);
@@ -213,6 +217,7 @@ endtask
 task automatic test_gemm_maxacc();
   cmx_desc_t desc;
   elem_t     minus;
+  declare_checked(1, 2);
   engine_start(16'h0000);
   minus.kind   = ELEM_CONST;
   minus.value  = 8'h80;
@@ -244,6 +249,7 @@ task automatic test_gemm_maxacc();
 endtask
 
 task automatic test_gemm_b2b();
+  declare_checked(20, 0);
   engine_start(16'h0000);
   for (int i = 0; i < 12; i++) stage(random_gemm(2, 96, 0));
   begin
@@ -264,6 +270,7 @@ task automatic test_gemm_stall();
   vif.wr_stall_pct = 40;
   for (int i = 0; i < 10; i++) submit(random_gemm(3, 160, i % 2));
   wait_retired();
+  declare_checked(staged_int, staged_fp8);
 endtask
 
 task automatic test_gemm_rand();
@@ -275,10 +282,12 @@ task automatic test_gemm_rand();
     submit(random_gemm(3, 200, 1));
   end
   wait_retired();
+  declare_checked(staged_int, staged_fp8);
 endtask
 
 // Every input and output format pair
 task automatic test_gemm_formats();
+  declare_checked(2, 10);
   engine_start(16'h0000);
   for (int in_fmt = 0; in_fmt < 3; in_fmt++) begin
     for (int out_fmt = 0; out_fmt < 4; out_fmt++) begin
@@ -307,6 +316,7 @@ endtask
 
 // Narrow M and K with a wide N and distinct parameters per column
 task automatic test_param_wide();
+  declare_checked(1, 2);
   engine_start(16'h0000);
   submit(make_gemm(Dim, 1024, 64, IN_I8_I8, OUT_FP32));
   submit(make_gemm(Dim, 1024, 64, IN_I8_I8, OUT_I8));
@@ -322,6 +332,7 @@ task automatic test_conv_rand();
   submit(make_conv(9, 11, 40, 5, 3, 3, 2, 2, 2, 1, IN_I8_I4, OUT_I8));
   submit(make_conv(6, 6, 33, 2 * Dim, 2, 2, 4, 1, 0, 0, IN_E4_E4, OUT_FP32));
   wait_retired();
+  declare_checked(staged_int, staged_fp8);
 endtask
 
 // ============================================================================
@@ -343,6 +354,7 @@ endfunction
 
 task automatic test_inplace();
   cmx_desc_t desc;
+  declare_checked(3, 2);
   engine_start(16'h0000);
   vif.stall_a_pct  = 20;
   vif.stall_b_pct  = 20;
@@ -387,6 +399,7 @@ endtask
 task automatic test_region_edges();
   cmx_desc_t desc;
   longint    span;
+  declare_checked(5, 0);
   engine_start(16'h0000);
   alloc_range(16'h0040, 16'hC000);
 
@@ -443,6 +456,7 @@ endtask
 // A rows longer than 1,024 beats, where a short region sum would wrap
 task automatic test_region_long_k();
   cmx_desc_t desc;
+  declare_checked(2, 0);
   engine_start(16'h0000);
   alloc_range(16'h0040, 16'h8000);
 

@@ -301,6 +301,7 @@ task automatic test_fp8_rand();
   cmx_desc_t   desc;
   int unsigned k;
   int unsigned nan_pm;
+  declare_checked(0, 16);
   engine_start(16'h0000);
   axil_gap_max = 6;
   for (int i = 0; i < 16; i++) begin
@@ -332,6 +333,7 @@ endtask
 // ============================================================================
 task automatic test_fp8_formats();
   cmx_desc_t desc;
+  declare_checked(4, 20);
   engine_start(16'h0000);
   vif.stall_a_pct = 10;
   vif.stall_b_pct = 10;
@@ -391,6 +393,7 @@ endtask
 // Eight rows, 64 deep and 1,024 columns wide with distinct parameters
 task automatic test_fp32_wide();
   cmx_desc_t desc;
+  declare_checked(0, 3);
   engine_start(16'h0000);
   desc = fp8_gemm(8, 1024, 64, OUT_FP32, 1'b0, 0);
   desc.clamp_lo_en = 1'b0;
@@ -410,6 +413,7 @@ task automatic test_fp8_nan_rows();
   cmx_desc_t   desc;
   int          out_fmts[] = '{OUT_I8, OUT_FP32};
   int unsigned row;
+  declare_checked(0, 12);
   engine_start(16'h0000);
   for (int policy = 0; policy < 2; policy++) begin
     foreach (out_fmts[i]) begin
@@ -572,6 +576,7 @@ task automatic test_float_round();
   param_t      params     [                                          ];
   int          out_fmts   [] = '{OUT_I8, OUT_E4M3, OUT_BF16, OUT_FP32};
   int unsigned saturating;
+  declare_checked(2, 14);
   engine_start(16'h0000);
 
   foreach (out_fmts[f]) begin
@@ -679,6 +684,7 @@ function automatic cmx_desc_t int4_extreme(input int unsigned k, input bit b_sha
 endfunction
 
 task automatic test_int4_extremes();
+  declare_checked(2, 4);
   engine_start(16'h0000);
   vif.stall_b_pct = 15;
   for (int out_fmt = 0; out_fmt < 4; out_fmt++) submit_numeric(int4_extreme(4096, 0, out_fmt));
@@ -700,6 +706,7 @@ task automatic test_fp8_maxacc();
   param_t    params      [];
   int        out_fmts    [] = '{OUT_I8, OUT_E4M3, OUT_BF16, OUT_FP32};
   longint    saturations;
+  declare_checked(0, 4);
   engine_start(16'h0000);
   top.kind   = ELEM_CONST;
   top.value  = 8'h7E;

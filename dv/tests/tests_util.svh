@@ -12,6 +12,7 @@ task automatic test_util(input int unsigned stall_pct);
   real             target;
 
   target = (stall_pct == 0) ? 90.0 : 70.0;
+  declare_checked(2, 0);
   engine_start(16'h0000);
   vif.stall_a_pct = stall_pct;
   vif.stall_b_pct = stall_pct;

@@ -78,6 +78,7 @@ task automatic test_validation();
   int                image_bad[] = '{0, 4097};
   int                step_bad [] = '{0, 5, 7};
 
+  declare_checked(0, 0);
   engine_start(16'h0000);
   ring_only = 1;
 
@@ -366,6 +367,7 @@ task automatic test_desc_budget();
   bad[5]           = base_gemm();
   bad[5].c_base    = 16'h0203;
 
+  declare_checked(6, 0);
   engine_start(16'h0000, 4'b0010);
   alloc_range(16'h5000, 16'hFFC0);
 
