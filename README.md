@@ -96,12 +96,22 @@ The figures below were measured with the make target named in each row.
 The testbench (`dv/tb`) drives the ring and the registers, serves both read
 ports from a scratchpad model with random stalls and injected read errors,
 applies random write backpressure, and checks every status entry and every
-written byte against the C reference model (`dv/model`) over DPI-C. Every
-integer result is also recomputed by NumPy (`dv/py/check_int.py`), and every
-FP8-input or float-output result by exact rationals rounded once
-(`dv/py/check_fp8.py`, with ml-dtypes decoding E4M3). Tests start from random
-initial state with assertions on. The PE array and the post-processing lane
-have unit testbenches of their own (`dv/unit`).
+written byte against the C reference model (`dv/model`) over DPI-C. Tests
+start from random initial state with assertions on. The PE array and the
+post-processing lane have unit testbenches of their own (`dv/unit`).
+
+Two independent checkers then read the trace of each run. NumPy
+(`dv/py/check_int.py`) recomputes the commands with integer inputs and an
+INT8 output. Exact rationals rounded once (`dv/py/check_fp8.py`, with
+ml-dtypes decoding E4M3) recompute the commands with E4M3 inputs or a float
+output. Both take only the commands that the model and the engine retire as
+`OK`, so the results of `READ_ERROR` commands are compared with the model
+alone. Every test declares how many commands each checker must find by
+calling `declare_checked(int_commands, fp8_commands)` once, which appends
+one line to the trace when the test finishes. A run fails when a checker
+finds fewer commands than declared, or when the trace holds no declaration
+or more than one. Random tests count the commands they stage, and tests that
+abort declare only the commands that must complete.
 
 The mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, one line
 each, drawn across the units. `make mutants` applies each to a copy and runs
