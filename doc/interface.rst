@@ -749,7 +749,8 @@ The registers are listed in the following table. Offsets are in bytes.
      - ``CNT_WAVEFRONTS``
      - RO
      - 0
-     - Wavefronts launched into the array
+     - Wavefronts launched into the array, one per k step of each tile,
+       suppressed tiles included
    * - 0x800 to 0xBFF
      - status table
      - RO
@@ -958,9 +959,9 @@ discarded. When no request is presented, no read is
 open on either port and validation is empty, all per-command state returns
 to its reset state, the running command (if one was accepted) retires as
 ``ABORTED``, and ``ABORT_DONE`` is set in the same cycle as that head
-advance. An abort with no command accepted writes no status and still sets
-``ABORT_DONE``. Section 11 gives the outcome of an abort taken while a
-command completes.
+advance. An abort with no command accepted writes no status, counts no
+command and still sets ``ABORT_DONE``. Section 11 gives the outcome of an
+abort taken while a command completes.
 
 From the abort until ``ABORT_DONE`` is set, a write of ``ENABLE = 1`` is
 ignored, including in the write that sets ``ABORT``. Software sets
