@@ -9,6 +9,7 @@ RTL_SRC   ?= $(shell cat $(RTL_F))
 VERILATOR ?= verilator
 PYTHON    ?= python3
 CC        ?= cc
+VERILATOR_COVERAGE ?= verilator_coverage
 
 # ----------------------------------------------------------------------------
 # Settings
@@ -18,13 +19,21 @@ TB_TIMEOUT    ?= 1200
 TB_INIT       ?= +verilator+rand+reset+2
 VERILATOR_INC := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include
 
+BIND_SRC := $(wildcard dv/bind/*.sv)
 TB_SRC := dv/tb/tb_cmx_if.sv dv/tb/tb_cmx_pkg.sv dv/tb/tb_spad_rd.sv \
-          dv/tb/tb_spad_wr.sv dv/tb/tb_checks.sv dv/tb/tb_top.sv
+          dv/tb/tb_spad_wr.sv dv/tb/tb_checks.sv dv/tb/tb_coverage.sv dv/tb/tb_top.sv
 TB_INC := dv/tb/cmx_dpi.svh dv/tb/tb_env.svh $(wildcard dv/tests/*.svh)
 MODEL  := dv/model/cmx_model.c
 MODEL_H := dv/model/cmx_model.h
 
-TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps \
+# Line and user coverage only, because toggle coverage would slow the DIM 32
+# runs several times over. COVERAGE=0 gives the plain build of the mutants.
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+COV_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
+endif
+
+TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps $(COV_FLAGS) \
              --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
              -Idv/tb -Idv/tests \
@@ -44,12 +53,15 @@ TESTS_DIM8 := regs doorbell coincident \
               conv_int4 conv_fp8 conv_validation conv_region_end conv_read_error \
               conv_sweep.1 conv_sweep.2 conv_sweep.3 \
               err_precedence err_read_faults err_abort_points err_doorbells \
-              err_reset_points err_coincident err_counters err_abort_retire err_enable_retire
+              err_reset_points err_coincident err_counters err_abort_retire err_enable_retire \
+              cover_formats cover_edges cover_nan cover_conv cover_read_errors cover_abort \
+              cover_counters
 TESTS_DIM32 := regs gemm_single gemm_edge gemm_k1_m33 gemm_rand.1 conv_rand.1 inplace \
                fp8_rand.1 fp8_formats float_round fp8_nan_rows fp32_wide \
                param_edge validation desc_budget reset_traffic prefetch_pause abort_stalled \
                abort_sweep conv_kernels conv_padding conv_fp8 conv_validation conv_read_error \
-               conv_sweep.1 err_precedence err_read_faults err_abort_points err_counters
+               conv_sweep.1 err_precedence err_read_faults err_abort_points err_counters \
+               util util_stall
 TESTS_UTIL  := util util_stall
 
 # Extra plusargs per test
@@ -115,11 +127,11 @@ test-util: $(RES_UTIL)
 # ----------------------------------------------------------------------------
 # Top-level builds, one per DIM
 # ----------------------------------------------------------------------------
-$(BUILD)/dim%/Vtb_top: $(RTL_SRC) $(TB_SRC) $(TB_INC) $(MODEL) $(MODEL_H)
+$(BUILD)/dim%/Vtb_top: $(RTL_SRC) $(BIND_SRC) $(TB_SRC) $(TB_INC) $(MODEL) $(MODEL_H) dv/coverage.vlt
 	@mkdir -p $(@D)
 	@echo "build tb_top Dim=$*"
 	@$(VERILATOR) $(TB_VFLAGS) -GDim=$* --top-module tb_top --Mdir $(@D)/obj \
-	  -o $(CURDIR)/$@ $(RTL_SRC) $(TB_SRC) $(MODEL) > $(@D)/build.log 2>&1 || \
+	  -o $(CURDIR)/$@ $(RTL_SRC) $(BIND_SRC) $(TB_SRC) $(MODEL) > $(@D)/build.log 2>&1 || \
 	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 
 # ----------------------------------------------------------------------------
@@ -133,9 +145,9 @@ define tb_run
 	@mkdir -p $(@D)
 	@stem=$*; name=$${stem%%.*}; seed=$${stem#*.}; [ "$$seed" = "$$stem" ] && seed=1; \
 	dir=$(@D); log=$$dir/$$stem.log; trace=$$dir/$$stem.trace; \
-	rm -f $$trace; \
+	rm -f $$trace $$dir/$$stem.dat; \
 	rc=0; timeout $(TB_TIMEOUT) $(2) +test=$$name +seed=$$seed +verilator+seed+$$seed $(TB_INIT) \
-	  +trace=$$trace $(TB_ARGS_$*) > $$log 2>&1 || rc=$$?; \
+	  +trace=$$trace +verilator+coverage+file+$$dir/$$stem.dat $(TB_ARGS_$*) > $$log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 124 ]; then \
 	  result="FAIL $(1)/$$stem: stopped by the wall-clock limit, no result"; \
 	elif grep -q "^PASS " $$log && [ $$rc -eq 0 ]; then \
@@ -164,16 +176,17 @@ $(BUILD)/dim32/results/%.res: $(BUILD)/dim32/Vtb_top tb-force
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-$(BUILD)/tb/unit/%/Vtb: dv/unit/%.sv $(RTL_SRC) $(MODEL) $(MODEL_H)
+$(BUILD)/tb/unit/%/Vtb: dv/unit/%.sv $(RTL_SRC) $(BIND_SRC) $(MODEL) $(MODEL_H) dv/coverage.vlt
 	@mkdir -p $(@D)
 	@echo "build $*"
 	@$(VERILATOR) $(TB_VFLAGS) --top-module $* --Mdir $(@D)/obj -o $(CURDIR)/$@ \
-	  $(RTL_SRC) dv/unit/$*.sv $(MODEL) > $(@D)/build.log 2>&1 || \
+	  $(RTL_SRC) $(BIND_SRC) dv/unit/$*.sv $(MODEL) > $(@D)/build.log 2>&1 || \
 	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 
 $(BUILD)/tb/unit/%.res: $(BUILD)/tb/unit/%/Vtb tb-force
-	@log=$(@D)/$*.log; \
-	rc=0; timeout $(TB_TIMEOUT) $< +verilator+seed+1 $(TB_INIT) > $$log 2>&1 || rc=$$?; \
+	@log=$(@D)/$*.log; rm -f $(@D)/$*.dat; \
+	rc=0; timeout $(TB_TIMEOUT) $< +verilator+seed+1 $(TB_INIT) \
+	  +verilator+coverage+file+$(@D)/$*.dat > $$log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 0 ] && ! grep -Eq '^FAIL|%Error|%Fatal' $$log; then \
 	  result="PASS unit/$*"; \
 	else \
@@ -194,3 +207,38 @@ $(BUILD)/tb/model/selftest.res: $(BUILD)/tb/model/selftest tb-force
 	if timeout $(TB_TIMEOUT) $< > $$log 2>&1; then result="PASS model/selftest"; \
 	else result="FAIL model/selftest: $$(tail -n 1 $$log)"; fi; \
 	echo "$$result" > $@; echo "$$result"
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# Every make test run writes its own coverage file. The target reuses them when
+# each is newer than its binary and the binaries are current, and otherwise
+# runs make test first. The verdicts of the runs must stand as in make test.
+COV_DAT := $(RES_DIM8:.res=.dat) $(RES_DIM32:.res=.dat) \
+           $(addprefix $(BUILD)/tb/unit/,$(addsuffix .dat,$(UNIT_TESTS)))
+COV_BIN := $(BUILD)/dim8/Vtb_top $(BUILD)/dim32/Vtb_top \
+           $(addprefix $(BUILD)/tb/unit/,$(addsuffix /Vtb,$(UNIT_TESTS)))
+
+.PHONY: coverage
+coverage:
+	@fresh=1; \
+	$(MAKE) --no-print-directory -q $(COV_BIN) 2>/dev/null || fresh=0; \
+	for dat in $(COV_DAT); do \
+	  case $$dat in \
+	    $(BUILD)/dim8/*)  bin=$(BUILD)/dim8/Vtb_top ;; \
+	    $(BUILD)/dim32/*) bin=$(BUILD)/dim32/Vtb_top ;; \
+	    *)                bin=$${dat%.dat}/Vtb ;; \
+	  esac; \
+	  [ -f $$dat ] && [ $$dat -nt $$bin ] || fresh=0; \
+	done; \
+	if [ $$fresh -eq 0 ]; then \
+	  echo "coverage: running make test"; \
+	  $(MAKE) --no-print-directory test || true; \
+	fi
+	$(call tb_summary,$(RES_UNIT) $(RES_DIM8) $(RES_DIM32))
+	@mkdir -p $(BUILD)/coverage
+	@$(VERILATOR_COVERAGE) -write $(BUILD)/coverage/merged.dat \
+	  --annotate $(BUILD)/coverage/annotated $(COV_DAT) > $(BUILD)/coverage/merge.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/coverage/merge.log; exit 1; }
+	@$(PYTHON) scripts/coverage_report.py --waivers dv/coverage_waivers.txt $(COV_DAT) | \
+	  tee $(BUILD)/coverage/report.txt

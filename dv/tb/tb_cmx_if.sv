@@ -50,4 +50,9 @@ interface tb_cmx_if;
   int unsigned            open_a;
   int unsigned            open_b;
   int unsigned            writes;
+
+  // counter deposits
+  logic                   deposit_valid;
+  int unsigned            deposit_index;
+  logic            [31:0] deposit_value;
 endinterface

@@ -801,6 +801,8 @@ class tb_env #(
   `include "tests_util.svh"
   `include "tests_numeric.svh"
   `include "tests_errors.svh"
+  `include "tests_cover_declare.svh"
+  `include "tests_cover.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -860,6 +862,13 @@ class tb_env #(
       "err_coincident": test_err_coincident();
       "err_enable_retire": test_err_enable_retire();
       "err_counters": test_err_counters();
+      "cover_formats": test_cover_formats();
+      "cover_edges": test_cover_edges();
+      "cover_nan": test_cover_nan();
+      "cover_conv": test_cover_conv();
+      "cover_read_errors": test_cover_read_errors();
+      "cover_abort": test_cover_abort();
+      "cover_counters": test_cover_counters();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -921,6 +930,7 @@ class tb_env #(
     vif.hold_b        = 1'b0;
     vif.hold_wr       = 1'b0;
     vif.write_limit   = '1;
+    vif.deposit_valid = 1'b0;
     vif.stall_a_pct   = 0;
     vif.stall_b_pct   = 0;
     vif.wr_stall_pct  = 0;

@@ -134,6 +134,28 @@ module tb_top;
       .wr_req        (ifc.wr_req)
   );
 
+  tb_coverage #(
+      .Dim(Dim)
+  ) coverage (
+      .ifc           (ifc),
+      .axil_req      (axil_req),
+      .rd_a_rsp_valid(rd_a_rsp_valid),
+      .rd_a_rsp      (rd_a_rsp),
+      .rd_b_rsp_valid(rd_b_rsp_valid),
+      .rd_b_rsp      (rd_b_rsp),
+      .seq_busy      (dut.seq_busy),
+      .seq_idle      (dut.seq_idle),
+      .seq_aborting  (dut.seq_aborting),
+      .status_wr     (dut.status_wr),
+      .retire        (dut.retire),
+      .enable        (dut.enable),
+      .ring_base     (dut.ring_base),
+      .ring_head     (dut.ring_head),
+      .ring_tail     (dut.ring_tail),
+      .cmd           (dut.cmd),
+      .cmd_start     (dut.cmd_start)
+  );
+
   // ==========================================================================
   // Monitors and main sequence
   // ==========================================================================
