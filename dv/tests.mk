@@ -27,11 +27,9 @@ MODEL  := dv/model/cmx_model.c
 MODEL_H := dv/model/cmx_model.h
 
 # Line and user coverage only, because toggle coverage would slow the DIM 32
-# runs several times over. COVERAGE=0 gives the plain build of the mutants.
-COVERAGE ?= 1
-ifeq ($(COVERAGE),1)
+# runs several times over. The mutants share the instrumented DIM 8 build,
+# which builds and runs within a few percent of a plain one.
 COV_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
-endif
 
 TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps $(COV_FLAGS) \
              --x-assign unique --x-initial unique \
@@ -55,7 +53,7 @@ TESTS_DIM8 := regs doorbell coincident \
               err_precedence err_read_faults err_abort_points err_doorbells \
               err_reset_points err_coincident err_counters err_abort_retire err_enable_retire \
               cover_formats cover_edges cover_nan cover_conv cover_read_errors cover_abort \
-              cover_counters
+              cover_counters cover_doorbells cover_prefetch_hold
 TESTS_DIM32 := regs gemm_single gemm_edge gemm_k1_m33 gemm_rand.1 conv_rand.1 inplace \
                fp8_rand.1 fp8_formats float_round fp8_nan_rows fp32_wide \
                param_edge validation desc_budget reset_traffic prefetch_pause abort_stalled \

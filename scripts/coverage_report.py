@@ -75,6 +75,7 @@ def main():
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--rtl", default="rtl/")
+    parser.add_argument("--plan", default="dv/tb/tb_coverage.sv")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
@@ -93,7 +94,7 @@ def main():
                 key = (source, int(fields.get("l", "0")), int(fields.get("n", "0")), kind,
                        fields.get("o", ""))
                 code[key] += count
-            elif kind in ("v_covergroup", "v_user"):
+            elif kind in ("v_covergroup", "v_user") and source == args.plan:
                 bins[fields.get("h", "") or fields.get("o", "")] += count
     if not code:
         errors.append("no RTL line or branch points in the data")

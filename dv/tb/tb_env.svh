@@ -869,6 +869,8 @@ class tb_env #(
       "cover_read_errors": test_cover_read_errors();
       "cover_abort": test_cover_abort();
       "cover_counters": test_cover_counters();
+      "cover_doorbells": test_cover_doorbells();
+      "cover_prefetch_hold": test_cover_prefetch_hold();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

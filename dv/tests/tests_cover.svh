@@ -332,3 +332,61 @@ task automatic test_cover_counters();
   // final check compares, so a reset returns both to zero.
   pulse_reset(4);
 endtask
+
+// ============================================================================
+// RING_BASE write while disabled and busy
+// ============================================================================
+task automatic test_cover_doorbells();
+  cmx_desc_t       desc;
+  logic     [ 1:0] resp;
+  longint unsigned taken;
+
+  engine_start(16'h0000);
+  desc = make_gemm(2 * Dim, 2 * Dim, 512);
+  cover_submit(desc);
+  wait_operand_reads(8);
+
+  // the running command continues with ENABLE clear, and the base stays
+  reg_write(RegCtrl, 32'h0);
+  axil_write(RegRingBase, 32'h0000_0800, resp, taken, 0);
+  if (resp != AxiRespOkay) fail("RING_BASE write answered SLVERR");
+  expect_doorbell_error("base while disabled and busy");
+  reg_expect(RegRingBase, 32'h0);
+  wait_retired();
+
+  // once idle the same write is taken
+  wait_idle();
+  reg_write(RegRingBase, 32'h0000_0800);
+  expect_doorbell_error("base while disabled and idle", 0);
+  reg_expect(RegRingBase, 32'h0000_0800);
+  reg_write(RegRingBase, 32'h0000_0000);
+  reg_write(RegCtrl, 32'h1);
+  cover_submit(make_gemm(Dim + 1, Dim, 40));
+  wait_retired();
+  cover_declare();
+endtask
+
+// ============================================================================
+// Prefetch read behind a held operand read
+// ============================================================================
+task automatic test_cover_prefetch_hold();
+  cmx_desc_t       desc;
+  longint unsigned taken;
+
+  engine_start(16'h0000);
+  desc = make_gemm(2 * Dim, 2 * Dim, 256);
+  cover_submit(desc);
+  wait_operand_reads(4);
+
+  // port A holds an operand read while the next descriptor waits for it
+  vif.hold_a <= 1'b1;
+  wait_cycles(20);
+  desc = make_gemm(Dim + 3, Dim + 1, 72);
+  cover_count(desc);
+  stage(desc);
+  doorbell(taken, 0);
+  wait_cycles(40);
+  vif.hold_a <= 1'b0;
+  wait_retired();
+  cover_declare();
+endtask
