@@ -6,25 +6,25 @@ module tb_coverage
 #(
     parameter int unsigned Dim = 8
 ) (
-    tb_cmx_if                       ifc,
-    input cmx_axil_req_t            axil_req,
-    input logic                     rd_a_rsp_valid,
-    input cmx_rd_rsp_t              rd_a_rsp,
-    input logic                     rd_b_rsp_valid,
-    input cmx_rd_rsp_t              rd_b_rsp,
+          tb_cmx_if                         ifc,
+    input cmx_axil_req_t                    axil_req,
+    input logic                             rd_a_rsp_valid,
+    input cmx_rd_rsp_t                      rd_a_rsp,
+    input logic                             rd_b_rsp_valid,
+    input cmx_rd_rsp_t                      rd_b_rsp,
     // Internal nets of cmx_top, connected by hierarchical name in tb_top,
     // for the sequencer state at an abort and the tile of a read error
-    input logic                     seq_busy,
-    input logic                     seq_idle,
-    input logic                     seq_aborting,
-    input logic                     status_wr,
-    input logic                     retire,
-    input logic                     enable,
-    input logic [             15:0] ring_base,
-    input logic [RingIdxWidth-1:0]  ring_head,
-    input logic [RingIdxWidth-1:0]  ring_tail,
-    input cmx_desc_t                cmd,
-    input logic                     cmd_start
+    input logic                             seq_busy,
+    input logic                             seq_idle,
+    input logic                             seq_aborting,
+    input logic                             status_wr,
+    input logic                             retire,
+    input logic                             enable,
+    input logic          [            15:0] ring_base,
+    input logic          [RingIdxWidth-1:0] ring_head,
+    input logic          [RingIdxWidth-1:0] ring_tail,
+    input cmx_desc_t                        cmd,
+    input logic                             cmd_start
 );
 
   localparam int unsigned Slots = 64;
@@ -106,7 +106,9 @@ module tb_coverage
   // ==========================================================================
   covergroup cg_format;
     cp_opcode: coverpoint opcode {bins gemm = {OP_GEMM}; bins conv = {OP_CONV};}
-    cp_in: coverpoint in_fmt {bins int8 = {IN_I8_I8}; bins int4 = {IN_I8_I4}; bins e4m3 = {IN_E4_E4};}
+    cp_in: coverpoint in_fmt {
+      bins int8 = {IN_I8_I8}; bins int4 = {IN_I8_I4}; bins e4m3 = {IN_E4_E4};
+    }
     cp_out: coverpoint out_fmt {
       bins int8 = {OUT_I8}; bins e4m3 = {OUT_E4M3}; bins bf16 = {OUT_BF16}; bins fp32 = {OUT_FP32};
     }
@@ -149,22 +151,44 @@ module tb_coverage
 
   covergroup cg_conv;
     cp_kernel_h: coverpoint kernel_h {
-      bins k1 = {1}; bins k2 = {2}; bins k3 = {3}; bins k4 = {4}; bins k5 = {5}; bins k6 = {6};
+      bins k1 = {1};
+      bins k2 = {2};
+      bins k3 = {3};
+      bins k4 = {4};
+      bins k5 = {5};
+      bins k6 = {6};
       bins k7 = {7};
     }
     cp_kernel_w: coverpoint kernel_w {
-      bins k1 = {1}; bins k2 = {2}; bins k3 = {3}; bins k4 = {4}; bins k5 = {5}; bins k6 = {6};
+      bins k1 = {1};
+      bins k2 = {2};
+      bins k3 = {3};
+      bins k4 = {4};
+      bins k5 = {5};
+      bins k6 = {6};
       bins k7 = {7};
     }
     cp_stride: coverpoint conv_stride {bins s1 = {1}; bins s2 = {2}; bins s3 = {3}; bins s4 = {4};}
     cp_dilation: coverpoint dilation {bins d1 = {1}; bins d2 = {2}; bins d3 = {3}; bins d4 = {4};}
     cp_pad_top: coverpoint pad_top {
-      bins p0 = {0}; bins p1 = {1}; bins p2 = {2}; bins p3 = {3}; bins p4 = {4}; bins p5 = {5};
-      bins p6 = {6}; bins p7 = {7};
+      bins p0 = {0};
+      bins p1 = {1};
+      bins p2 = {2};
+      bins p3 = {3};
+      bins p4 = {4};
+      bins p5 = {5};
+      bins p6 = {6};
+      bins p7 = {7};
     }
     cp_pad_left: coverpoint pad_left {
-      bins p0 = {0}; bins p1 = {1}; bins p2 = {2}; bins p3 = {3}; bins p4 = {4}; bins p5 = {5};
-      bins p6 = {6}; bins p7 = {7};
+      bins p0 = {0};
+      bins p1 = {1};
+      bins p2 = {2};
+      bins p3 = {3};
+      bins p4 = {4};
+      bins p5 = {5};
+      bins p6 = {6};
+      bins p7 = {7};
     }
   endgroup
 
@@ -259,13 +283,13 @@ module tb_coverage
   // ==========================================================================
   // Descriptors and status entries
   // ==========================================================================
-  cmx_desc_t   slot_desc [Slots];
-  bit          slot_known[Slots];
-  logic [31:0] slot_word [Slots][3];
-  logic [15:0] queue_a   [$];
-  logic [15:0] queue_b   [$];
-  logic [11:0] read_addr;
-  bit          read_open;
+  cmx_desc_t        slot_desc [Slots];
+  bit               slot_known[Slots];
+  logic      [31:0] slot_word [Slots] [3];
+  logic      [15:0] queue_a   [    $];
+  logic      [15:0] queue_b   [    $];
+  logic      [11:0] read_addr;
+  bit               read_open;
 
   function automatic void sample_command(input int slot);
     cmx_desc_t desc;
@@ -387,12 +411,12 @@ module tb_coverage
   // ==========================================================================
   // A command counts as started once it presents an operand read or a write,
   // and as retiring from its status write to the head advance.
-  bit          started;
-  bit          retiring;
-  int unsigned desc_open;
-  int unsigned stall_cycles;
-  logic [31:0] last_read     [NumCounters];
-  bit          retired_since [NumCounters];
+  bit                 started;
+  bit                 retiring;
+  int unsigned        desc_open;
+  int unsigned        stall_cycles;
+  logic        [31:0] last_read    [NumCounters];
+  bit                 retired_since[NumCounters];
 
   function automatic logic [2:0] sequencer_state();
     if (status_wr || retire || retiring) return StateRetirement;
@@ -563,8 +587,9 @@ module tb_coverage
 
       // started and retiring flags for the abort state
       if (!seq_busy || retire) started = 0;
-      else if (ifc.rd_b_req_valid || ifc.wr_req_valid ||
-               (ifc.rd_a_req_valid && !in_ring(ifc.rd_a_req.addr)))
+      else if (ifc.rd_b_req_valid || ifc.wr_req_valid || (ifc.rd_a_req_valid && !in_ring(
+              ifc.rd_a_req.addr
+          )))
         started = 1;
       if (status_wr) retiring = 1;
       if (retire) retiring = 0;

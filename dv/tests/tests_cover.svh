@@ -49,9 +49,9 @@ endtask
 // Edge tiles in M, N and K, and INT4 N parity
 // ============================================================================
 task automatic test_cover_edges();
-  int unsigned rows    [2];
-  int unsigned cols    [2];
-  int unsigned lengths [3];
+  int unsigned rows   [2];
+  int unsigned cols   [2];
+  int unsigned lengths[3];
   cmx_desc_t   desc;
 
   rows    = '{Dim, Dim + 1};
@@ -82,8 +82,8 @@ function automatic void fill_normal(input longint base, input longint rows, inpu
                                     input longint row_bytes);
   for (longint r = 0; r < rows; r++) begin
     for (longint c = 0; c < row_bytes; c++) begin
-      bit [255:0] data;
-      logic [7:0] value;
+      bit   [255:0] data;
+      logic [  7:0] value;
       cmx_spad_peek(int'(base + r * stride + c / 32), data);
       value = {1'($urandom), 4'($urandom_range(14, 1)), 3'($urandom)};
       data[8*(c%32)+:8] = value;
@@ -142,7 +142,7 @@ task automatic test_cover_read_errors();
   longint unsigned suppressed;
   int unsigned     last_row;
   int unsigned     chunks;
-  int unsigned     lengths [3];
+  int unsigned     lengths    [3];
 
   engine_start(16'h0100);
   alloc_range(16'h0140, 16'hF000);
@@ -305,8 +305,16 @@ task automatic test_cover_counters();
   logic [31:0] value;
   int          bad_beats[$];
 
-  registers = '{RegCntCommands, RegCntErrors, RegCntNans, RegCntSubnormals, RegCntSaturations,
-                RegCntSuppressed, RegCntBusyCycles, RegCntWavefronts};
+  registers = '{
+      RegCntCommands,
+      RegCntErrors,
+      RegCntNans,
+      RegCntSubnormals,
+      RegCntSaturations,
+      RegCntSuppressed,
+      RegCntBusyCycles,
+      RegCntWavefronts
+  };
   engine_start(16'h0000);
   wait_idle();
 
@@ -321,8 +329,12 @@ task automatic test_cover_counters();
     foreach (registers[i]) begin
       reg_read(registers[i], value);
       if (value != 32'hFFFF_FFFF)
-        fail($sformatf("counter 0x%03x reads 0x%08x after batch %0d, expected 0xFFFFFFFF",
-                       registers[i], value, batch));
+        fail($sformatf(
+             "counter 0x%03x reads 0x%08x after batch %0d, expected 0xFFFFFFFF",
+             registers[i],
+             value,
+             batch
+             ));
     end
   end
   foreach (bad_beats[i]) cmx_spad_set_bad(bad_beats[i], 0);
@@ -337,9 +349,9 @@ endtask
 // RING_BASE write while disabled and busy
 // ============================================================================
 task automatic test_cover_doorbells();
-  cmx_desc_t       desc;
-  logic     [ 1:0] resp;
-  longint unsigned taken;
+  cmx_desc_t             desc;
+  logic            [1:0] resp;
+  longint unsigned       taken;
 
   engine_start(16'h0000);
   desc = make_gemm(2 * Dim, 2 * Dim, 512);
