@@ -846,7 +846,6 @@ class tb_env #(
   `include "tests_util.svh"
   `include "tests_numeric.svh"
   `include "tests_errors.svh"
-  `include "tests_cover_declare.svh"
   `include "tests_cover.svh"
 
   task automatic run_test(input string name);
