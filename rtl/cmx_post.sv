@@ -48,6 +48,17 @@ module cmx_post
   localparam int unsigned ChannelsPerBeat = BeatBits / $bits(cmx_param_t);
   localparam int unsigned SideDepth = 16;
   localparam int unsigned HitWidth = $clog2(Dim + 1);
+  localparam int unsigned GroupLanes = 8;
+  localparam int unsigned Groups = Dim / GroupLanes;
+
+  typedef struct packed {
+    logic [1:0]            in_fmt;
+    logic [1:0]            out_fmt;
+    logic                  clamp_lo_en;
+    logic [ClampWidth-1:0] clamp_lo;
+    logic                  clamp_hi_en;
+    logic [ClampWidth-1:0] clamp_hi;
+  } fields_t;
 
   typedef struct packed {
     cmx_tile_t              tile;
@@ -59,31 +70,34 @@ module cmx_post
   // ==========================================================================
   // Command fields
   // ==========================================================================
-  // Registered once here because they fan out to every lane. The command is
-  // stable two cycles before its first token is visible.
-  logic [           1:0] in_fmt_q;
-  logic [           1:0] out_fmt_q;
-  logic                  clamp_lo_en_q;
-  logic [ClampWidth-1:0] clamp_lo_q;
-  logic                  clamp_hi_en_q;
-  logic [ClampWidth-1:0] clamp_hi_q;
+  // Every group of eight lanes reads its own registered copy. The keep
+  // attribute stops synthesis from merging the copies into one wide net,
+  // which no ABC run would buffer because its loads sit inside the lanes.
+  fields_t              cmd_fields;
+  fields_t [Groups-1:0] group_fields;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_fmt_q      <= '0;
-      out_fmt_q     <= '0;
-      clamp_lo_en_q <= 1'b0;
-      clamp_lo_q    <= '0;
-      clamp_hi_en_q <= 1'b0;
-      clamp_hi_q    <= '0;
-    end else begin
-      in_fmt_q      <= cmd.in_fmt;
-      out_fmt_q     <= cmd.out_fmt;
-      clamp_lo_en_q <= cmd.clamp_lo_en;
-      clamp_lo_q    <= cmd.clamp_lo;
-      clamp_hi_en_q <= cmd.clamp_hi_en;
-      clamp_hi_q    <= cmd.clamp_hi;
+  assign cmd_fields = '{
+          in_fmt: cmd.in_fmt,
+          out_fmt: cmd.out_fmt,
+          clamp_lo_en: cmd.clamp_lo_en,
+          clamp_lo: cmd.clamp_lo,
+          clamp_hi_en: cmd.clamp_hi_en,
+          clamp_hi: cmd.clamp_hi
+      };
+
+  for (genvar group = 0; group < Groups; group++) begin : g_fields
+    fields_t fields_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fields_q <= '0;
+      end else begin
+        fields_q <= cmd_fields;
+      end
     end
+
+    assign group_fields[group] = fields_q;
   end
 
   // ==========================================================================
@@ -126,14 +140,19 @@ module cmx_post
   // ==========================================================================
   // Input stage
   // ==========================================================================
-  // The pipeline advances only while the output skid is empty, so the
-  // enable is a register and its fan-out starts at a flop.
-  logic  skid_valid;
-  logic  advance;
-  logic  accept;
-  logic  side_push_ready;
-  side_t side_in;
+  // The lanes advance only while the output skid is empty. The skid state is
+  // decided a cycle ahead and registered once for the shared control, once
+  // per lane for its pipeline and input registers, and once per lane for its
+  // skid and output select.
+  logic            skid_valid;
+  logic            skid_next;
+  logic            advance;
+  logic            accept;
+  logic            side_push_ready;
+  side_t           side_in;
+  logic  [Dim-1:0] lane_valid;
 
+  assign skid_next = !flush && !out_ready && (skid_valid || lane_valid[0]);
   assign advance = !skid_valid;
   assign dr_ready = advance && tok_valid && !flush;
   assign accept = dr_valid && dr_ready;
@@ -146,32 +165,31 @@ module cmx_post
           poison: dr_poison || set_poison[tok.pset]
       };
 
-  logic                         in_valid_q;
-  logic [Dim-1:0][AccWidth-1:0] in_acc_q;
-  logic [Dim-1:0]               in_nan_q;
-  logic [Dim-1:0][        31:0] in_bias_q;
-  logic [Dim-1:0][        15:0] in_scale_q;
-  logic [Dim-1:0][         5:0] in_shift_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_valid_q <= 1'b0;
-    end else if (flush) begin
-      in_valid_q <= 1'b0;
-    end else if (advance) begin
-      in_valid_q <= accept;
+      skid_valid <= 1'b0;
+    end else begin
+      skid_valid <= skid_next;
     end
   end
 
-  // the set is read here and nowhere later
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      in_acc_q   <= dr_acc;
-      in_nan_q   <= dr_nan;
-      in_bias_q  <= set_bias[tok.pset];
-      in_scale_q <= set_scale[tok.pset];
-      in_shift_q <= set_shift[tok.pset];
+  logic [Groups-1:0] group_in_valid;
+
+  for (genvar group = 0; group < Groups; group++) begin : g_valid
+    logic in_valid_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_valid_q <= 1'b0;
+      end else if (flush) begin
+        in_valid_q <= 1'b0;
+      end else if (advance) begin
+        in_valid_q <= accept;
+      end
     end
+
+    assign group_in_valid[group] = in_valid_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,36 +205,89 @@ module cmx_post
   // ==========================================================================
   // Lanes
   // ==========================================================================
-  logic [Dim-1:0]       lane_valid;
   logic [Dim-1:0][31:0] lane_data;
   logic [Dim-1:0]       lane_sat;
   logic [Dim-1:0]       lane_nan;
+  logic [Dim-1:0]       lane_advance;
+  logic [Dim-1:0]       lane_hold;
 
   for (genvar lane = 0; lane < Dim; lane++) begin : g_lane
+    localparam int unsigned Group = lane / GroupLanes;
+
+    logic                advance_q;
+    logic                hold_q;
+    logic [        31:0] skid_data;
+    logic [AccWidth-1:0] in_acc_q;
+    logic                in_nan_q;
+    logic [        31:0] in_bias_q;
+    logic [        15:0] in_scale_q;
+    logic [         5:0] in_shift_q;
+
+    // stall copies
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        advance_q <= 1'b1;
+      end else begin
+        advance_q <= !skid_next;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q <= 1'b0;
+      end else begin
+        hold_q <= skid_next;
+      end
+    end
+
+    assign lane_advance[lane] = advance_q;
+    assign lane_hold[lane]    = hold_q;
+
+    // The registers load whenever the lanes advance, and the valid bit marks
+    // the cycles that carry a row. The set is read here and nowhere later.
+    always_ff @(posedge clk) begin
+      if (advance_q) begin
+        in_acc_q   <= dr_acc[lane];
+        in_nan_q   <= dr_nan[lane];
+        in_bias_q  <= set_bias[tok.pset][lane];
+        in_scale_q <= set_scale[tok.pset][lane];
+        in_shift_q <= set_shift[tok.pset][lane];
+      end
+    end
+
     cmx_post_lane #(
         .Cfg(Cfg)
     ) u_lane (
         .clk        (clk),
         .rst_n      (rst_n),
         .flush      (flush),
-        .en         (advance),
-        .in_valid   (in_valid_q),
-        .in_acc     (in_acc_q[lane]),
-        .in_nan     (in_nan_q[lane]),
-        .in_bias    (in_bias_q[lane]),
-        .in_scale   (in_scale_q[lane]),
-        .in_shift   (in_shift_q[lane]),
-        .in_fmt     (in_fmt_q),
-        .out_fmt    (out_fmt_q),
-        .clamp_lo_en(clamp_lo_en_q),
-        .clamp_lo   (clamp_lo_q),
-        .clamp_hi_en(clamp_hi_en_q),
-        .clamp_hi   (clamp_hi_q),
+        .en         (advance_q),
+        .in_valid   (group_in_valid[Group]),
+        .in_acc     (in_acc_q),
+        .in_nan     (in_nan_q),
+        .in_bias    (in_bias_q),
+        .in_scale   (in_scale_q),
+        .in_shift   (in_shift_q),
+        .in_fmt     (group_fields[Group].in_fmt),
+        .out_fmt    (group_fields[Group].out_fmt),
+        .clamp_lo_en(group_fields[Group].clamp_lo_en),
+        .clamp_lo   (group_fields[Group].clamp_lo),
+        .clamp_hi_en(group_fields[Group].clamp_hi_en),
+        .clamp_hi   (group_fields[Group].clamp_hi),
         .out_valid  (lane_valid[lane]),
         .out_data   (lane_data[lane]),
         .out_sat    (lane_sat[lane]),
         .out_nan    (lane_nan[lane])
     );
+
+    // output skid
+    always_ff @(posedge clk) begin
+      if (!hold_q) skid_data <= lane_data[lane];
+    end
+
+    assign out_data[lane] = hold_q ? skid_data : lane_data[lane];
   end
 
   // ==========================================================================
@@ -249,31 +320,13 @@ module cmx_post
   );
 
   // ==========================================================================
-  // Output skid
+  // Output row
   // ==========================================================================
-  logic [Dim-1:0][31:0] skid_data;
-  logic                 lane_leave;
+  logic lane_leave;
 
   assign lane_leave = advance && lane_valid[0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_valid <= 1'b0;
-    end else if (flush) begin
-      skid_valid <= 1'b0;
-    end else if (skid_valid) begin
-      skid_valid <= !out_ready;
-    end else begin
-      skid_valid <= lane_valid[0] && !out_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lane_leave && !out_ready) skid_data <= lane_data;
-  end
-
   assign out_valid  = skid_valid || lane_valid[0];
-  assign out_data   = skid_valid ? skid_data : lane_data;
   assign out_row    = side_head.row;
   assign out_last   = side_head.last;
   assign out_tile   = side_head.tile;
@@ -359,6 +412,23 @@ module cmx_post
   assert property (@(posedge clk) disable iff (!rst_n) lane_valid == '0 || lane_valid == '1)
   else $error("cmx_post: lanes out of step");
 
+  // distributed copies
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_advance == {Dim{advance}} && lane_hold == {Dim{skid_valid}})
+  else $error("cmx_post: stall copies disagree with the skid");
+
+  assert property (@(posedge clk) disable iff (!rst_n) group_in_valid == '0 || group_in_valid == '1)
+  else $error("cmx_post: input valid copies disagree");
+
+  assert property (@(posedge clk) disable iff (!rst_n) group_fields == {Groups{group_fields[0]}})
+  else $error("cmx_post: command field copies disagree");
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      group_in_valid[0] || lane_valid[0] || skid_valid |-> $stable(
+      group_fields
+  ))
+  else $error("cmx_post: command fields changed with rows in flight");
+
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
@@ -371,7 +441,8 @@ module cmx_post
   else $error("cmx_post: parameter beat past the set");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_start |-> side_empty && !skid_valid && !in_valid_q && lane_valid == '0 && !pset_free &&
+      cmd_start |-> side_empty && !skid_valid && group_in_valid == '0 && lane_valid == '0 &&
+      !pset_free &&
       sat_add == '0 && !nan_seen)
   else $error("cmx_post: command started with rows in flight");
 
@@ -381,7 +452,7 @@ module cmx_post
   assert property (@(posedge clk) disable iff (!rst_n) !side_full)
   else $error("cmx_post: sideband FIFO filled, pipeline deeper than expected");
 
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid_q |-> side_count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) group_in_valid[0] |-> side_count != '0)
   else $error("cmx_post: row in flight without sideband");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(flush || cmd_start) |=> sat_count >= $past(

@@ -46,6 +46,8 @@ module cmx_writer
   localparam int unsigned ByteLanes = BeatBytes;
   localparam int unsigned OutDepth = 2;
   localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned GroupBytes = 8;
+  localparam int unsigned ByteGroups = ByteLanes / GroupBytes;
 
   typedef struct packed {
     logic    write;
@@ -57,11 +59,20 @@ module cmx_writer
   // ==========================================================================
   // Command fields
   // ==========================================================================
-  // Log2 of the output element size, registered once because it selects the
-  // whole packing network.
+  // Log2 of the output element size. The copy kept here sizes the row, and
+  // the packing network reads the copies of the row register below.
+  logic [            1:0] out_shift_d;
   logic [            1:0] out_shift_q;
   logic [  AddrWidth-1:0] c_base_q;
   logic [StrideWidth-1:0] c_stride_q;
+
+  always_comb begin
+    unique case (cmd.out_fmt)
+      OUT_BF16: out_shift_d = 2'd1;
+      OUT_FP32: out_shift_d = 2'd2;
+      default:  out_shift_d = 2'd0;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,13 +80,9 @@ module cmx_writer
       c_base_q    <= '0;
       c_stride_q  <= '0;
     end else begin
-      unique case (cmd.out_fmt)
-        OUT_BF16: out_shift_q <= 2'd1;
-        OUT_FP32: out_shift_q <= 2'd2;
-        default:  out_shift_q <= 2'd0;
-      endcase
-      c_base_q   <= cmd.c_base;
-      c_stride_q <= cmd.c_stride;
+      out_shift_q <= out_shift_d;
+      c_base_q    <= cmd.c_base;
+      c_stride_q  <= cmd.c_stride;
     end
   end
 
@@ -197,19 +204,19 @@ module cmx_writer
   // ==========================================================================
   // Row register
   // ==========================================================================
-  logic                                         r_write;
-  logic                                         r_tile_end;
-  logic                                         r_last_cmd;
-  logic       [    MaxBeats-1:0][ BeatBits-1:0] r_data;
-  logic       [    MaxBeats-1:0][ByteLanes-1:0] r_strb;
-  logic       [   AddrWidth-1:0]                r_prod;
-  logic       [   AddrWidth-1:0]                r_base;
-  logic       [BeatIdxWidth-1:0]                r_final_beat;
-  logic       [BeatIdxWidth-1:0]                r_beat;
-  logic                                         r_on_final;
-  logic                                         push_ok;
-  logic                                         out_push_ready;
-  out_entry_t                                   out_push;
+  logic                          r_write;
+  logic                          r_tile_end;
+  logic                          r_last_cmd;
+  logic       [   AddrWidth-1:0] r_prod;
+  logic       [   AddrWidth-1:0] r_base;
+  logic       [BeatIdxWidth-1:0] r_final_beat;
+  logic       [BeatIdxWidth-1:0] r_beat;
+  logic                          r_on_final;
+  logic                          push_ok;
+  logic                          out_push_ready;
+  logic       [    BeatBits-1:0] beat_data;
+  logic       [   ByteLanes-1:0] beat_strb;
+  out_entry_t                    out_push;
 
   assign r_on_final = (r_beat == r_final_beat);
   assign push_ok    = r_valid && out_push_ready && !halt;
@@ -238,12 +245,60 @@ module cmx_writer
       r_write      <= !s1_skip;
       r_tile_end   <= s1_last;
       r_last_cmd   <= s1_last_cmd;
-      r_data       <= pack_data[out_shift_q];
-      r_strb       <= pack_strb[out_shift_q];
       r_prod       <= AddrWidth'(AddrWidth'(s1_row_index) * AddrWidth'(c_stride_q));
       r_base       <= s1_base;
       r_final_beat <= s1_final_beat;
     end
+  end
+
+  // Each group of eight byte lanes has its own copy of the format select and
+  // of the beat index, so neither select is read across a whole beat. The
+  // keep attribute stops synthesis from merging the copies.
+  logic [ByteGroups-1:0][             1:0] group_shift;
+  logic [ByteGroups-1:0][BeatIdxWidth-1:0] group_beat;
+
+  for (genvar g = 0; g < ByteGroups; g++) begin : g_group
+    localparam int unsigned Bits = 8 * GroupBytes;
+
+    logic [             1:0]                 shift_q;
+    logic [BeatIdxWidth-1:0]                 beat_q;
+    logic [    MaxBeats-1:0][      Bits-1:0] data_q;
+    logic [    MaxBeats-1:0][GroupBytes-1:0] strb_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shift_q <= '0;
+      end else begin
+        shift_q <= out_shift_d;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beat_q <= '0;
+      end else if (flush || r_load || r_finish) begin
+        beat_q <= '0;
+      end else if (push_ok) begin
+        beat_q <= beat_q + 1'b1;
+      end
+    end
+
+    assign group_shift[g] = shift_q;
+    assign group_beat[g]  = beat_q;
+
+    always_ff @(posedge clk) begin
+      if (r_load) begin
+        for (int b = 0; b < MaxBeats; b++) begin
+          data_q[b] <= pack_data[shift_q][b][g*Bits+:Bits];
+          strb_q[b] <= pack_strb[shift_q][b][g*GroupBytes+:GroupBytes];
+        end
+      end
+    end
+
+    assign beat_data[g*Bits+:Bits]             = data_q[beat_q];
+    assign beat_strb[g*GroupBytes+:GroupBytes] = strb_q[beat_q];
   end
 
   always_comb begin
@@ -252,8 +307,8 @@ module cmx_writer
     out_push.tile_end = r_tile_end && (!r_write || r_on_final);
     out_push.last_cmd = r_last_cmd;
     out_push.req.addr = r_base + r_prod + AddrWidth'(r_beat);
-    out_push.req.strb = r_strb[r_beat];
-    out_push.req.data = r_data[r_beat];
+    out_push.req.strb = beat_strb;
+    out_push.req.data = beat_data;
   end
 
   // ==========================================================================
@@ -375,6 +430,10 @@ module cmx_writer
 
   assert property (@(posedge clk) disable iff (!rst_n) r_valid && r_write |-> r_beat <= r_final_beat)
   else $error("cmx_writer: beat index past the row");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_shift == {ByteGroups{out_shift_q}} && group_beat == {ByteGroups{r_beat}})
+  else $error("cmx_writer: select copies disagree");
 `endif
 
 endmodule
