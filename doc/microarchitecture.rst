@@ -238,6 +238,15 @@ poison). ``out_data[j]`` holds the converted element in its low bits.
 last stage that reads the set. ``sat_count`` counts saturated elements in
 valid rows and columns of the current command.
 
+A row is accepted from the drain into an input register stage, which also
+reads the parameter set, and then passes through the nine stages of
+``cmx_post_lane``. It is presented on ``out_*`` in the cycle it leaves the
+last lane stage, ten cycles after the drain handshake. A row that the writer
+does not take moves into a one-row output skid. While the skid holds a row,
+the input stage and every lane stall and ``dr_ready`` is low. No other
+buffer sits between the lanes and the writer, and a sideband FIFO of 16
+entries carries each row's token, index and poison flag alongside it.
+
 ``cmx_writer`` writes the valid rows of each tile that is not poisoned. A
 row of ``DIM x out_bytes`` bytes starts at byte ``n0 x out_bytes`` of C row
 ``m0 + r``. It takes at most ``max(1, DIM x out_bytes / 32)`` beats, and a
@@ -249,3 +258,55 @@ last write is accepted or, for a suppressed tile, when its last row arrives.
 ``tile_done_last`` marks the command's last tile. ``suppressed_count``
 counts poisoned tiles of the current command. ``idle`` is high when no write
 is presented.
+
+The writer holds one row in its input stage and one in its row register,
+which issues the row's beats in order into a two-entry write queue in front
+of the port. A skipped row that does not end its tile leaves the input stage
+without entering the row register.
+
+9.1 Control distribution
+------------------------
+
+A control register that selects or enables logic in every lane, or across a
+whole beat, is kept as several copies, each of which drives a bounded share
+of the loads. Every copy is loaded with the same value as its reference in
+every cycle, and assertions check that the copies agree. The registers carry
+the ``keep`` attribute because Yosys would otherwise merge copies that have
+the same input. The copies are listed in the following table.
+
+.. list-table:: Distributed control registers
+   :header-rows: 1
+
+   * - Module
+     - Register
+     - Copies at DIM 32
+     - Loads of one copy
+   * - ``cmx_post``
+     - ``g_fields[g].fields_q`` (format and clamp fields of ``cmd``)
+     - 4, one per 8 lanes
+     - Field inputs of 8 lanes
+   * - ``cmx_post``
+     - ``g_valid[g].in_valid_q`` (input stage valid)
+     - 4, one per 8 lanes
+     - ``in_valid`` of 8 lanes
+   * - ``cmx_post``
+     - ``g_lane[l].advance_q`` (inverse of the skid valid)
+     - 32, one per lane
+     - ``en`` of lane l and its input registers
+   * - ``cmx_post``
+     - ``g_lane[l].hold_q`` (skid valid)
+     - 32, one per lane
+     - Skid register and output select of lane l
+   * - ``cmx_writer``
+     - ``g_group[g].shift_q`` (log2 of the output element size)
+     - 4, one per 8 byte lanes
+     - Packing select of 8 byte lanes in every beat of the row register
+   * - ``cmx_writer``
+     - ``g_group[g].beat_q`` (beat index of the row register)
+     - 4, one per 8 byte lanes
+     - Beat select of 8 byte lanes of the write request
+
+The lanes read the command fields one cycle after ``cmd``, which is within
+the two cycles by which ``cmd`` leads the first token. The stall
+copies are loaded from the next state of the skid, so every lane stalls in
+the same cycle as the shared control.

@@ -165,6 +165,7 @@ module cmx_post
           poison: dr_poison || set_poison[tok.pset]
       };
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skid_valid <= 1'b0;

@@ -59,8 +59,8 @@ module cmx_writer
   // ==========================================================================
   // Command fields
   // ==========================================================================
-  // Log2 of the output element size. The copy kept here sizes the row, and
-  // the packing network reads the copies of the row register below.
+  // Log2 of the output element size. The register here sizes the row, and
+  // the packing network reads the kept copies next to the row register.
   logic [            1:0] out_shift_d;
   logic [            1:0] out_shift_q;
   logic [  AddrWidth-1:0] c_base_q;
@@ -74,6 +74,7 @@ module cmx_writer
     endcase
   end
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_shift_q <= '0;
