@@ -268,6 +268,60 @@ last write is accepted or, for a suppressed tile, when its last row arrives.
 counts poisoned tiles of the current command. ``idle`` is high when no write
 is presented.
 
+The writer holds one row in its input stage and one in its row register,
+which issues the row's beats in order into a two-entry write queue in front
+of the port. A skipped row that does not end its tile leaves the input stage
+without entering the row register.
+
+9.1 Control distribution
+------------------------
+
+A control register that selects or enables logic in every lane, or across a
+whole beat, is kept as several copies, each of which drives a bounded share
+of the loads. Every copy is loaded with the same value as its reference in
+every cycle, and assertions check that the copies agree. The registers carry
+the ``keep`` attribute because Yosys would otherwise merge copies that have
+the same input. The copies are listed in the following table.
+
+.. list-table:: Distributed control registers
+   :header-rows: 1
+
+   * - Module
+     - Register
+     - Copies at DIM 32
+     - Loads of one copy
+   * - ``cmx_post``
+     - ``g_fields[g].fields_q`` (format and clamp fields of ``cmd``)
+     - 4, one per 8 lanes
+     - Field inputs of 8 lanes
+   * - ``cmx_post``
+     - ``g_valid[g].in_valid_q`` (input stage valid)
+     - 4, one per 8 lanes
+     - ``in_valid`` of 8 lanes
+   * - ``cmx_post``
+     - ``g_lane[l].advance_q`` (inverse of the skid valid)
+     - 32, one per lane
+     - ``en`` of lane l and its input registers
+   * - ``cmx_post``
+     - ``g_lane[l].hold_q`` (skid valid)
+     - 32, one per lane
+     - Skid register and output select of lane l
+   * - ``cmx_writer``
+     - ``g_group[g].shift_q`` (log2 of the output element size)
+     - 4, one per 8 byte lanes
+     - Packing select of 8 byte lanes in every beat of the row register
+   * - ``cmx_writer``
+     - ``g_group[g].beat_q`` (beat index of the row register)
+     - 4, one per 8 byte lanes
+     - Beat select of 8 byte lanes of the write request
+
+The lanes read the command fields one cycle after ``cmd``, which is within
+the two cycles by which ``cmd`` leads the first token. The stall
+copies are loaded from the next state of the skid, so every lane stalls in
+the same cycle as the shared control.
+
+10 Memories
+===========
 
 Every array that is written and read one entry per cycle and holds more than
 4,096 bits sits behind ``cmx_ram_1r1w``. The wrapper chooses by the array
@@ -322,58 +376,3 @@ model (``fakeregfile_32x46``, ``fakeregfile_64x64``,
 ``fakeregfile_128x64``) is a wrapper around ``cmx_regfile_model`` and is
 listed in the RTL file list. The synthesis flow takes each macro named in
 its liberty files as a black box and ignores the model.
-=======
-The writer holds one row in its input stage and one in its row register,
-which issues the row's beats in order into a two-entry write queue in front
-of the port. A skipped row that does not end its tile leaves the input stage
-without entering the row register.
-
-9.1 Control distribution
-------------------------
-
-A control register that selects or enables logic in every lane, or across a
-whole beat, is kept as several copies, each of which drives a bounded share
-of the loads. Every copy is loaded with the same value as its reference in
-every cycle, and assertions check that the copies agree. The registers carry
-the ``keep`` attribute because Yosys would otherwise merge copies that have
-the same input. The copies are listed in the following table.
-
-.. list-table:: Distributed control registers
-   :header-rows: 1
-
-   * - Module
-     - Register
-     - Copies at DIM 32
-     - Loads of one copy
-   * - ``cmx_post``
-     - ``g_fields[g].fields_q`` (format and clamp fields of ``cmd``)
-     - 4, one per 8 lanes
-     - Field inputs of 8 lanes
-   * - ``cmx_post``
-     - ``g_valid[g].in_valid_q`` (input stage valid)
-     - 4, one per 8 lanes
-     - ``in_valid`` of 8 lanes
-   * - ``cmx_post``
-     - ``g_lane[l].advance_q`` (inverse of the skid valid)
-     - 32, one per lane
-     - ``en`` of lane l and its input registers
-   * - ``cmx_post``
-     - ``g_lane[l].hold_q`` (skid valid)
-     - 32, one per lane
-     - Skid register and output select of lane l
-   * - ``cmx_writer``
-     - ``g_group[g].shift_q`` (log2 of the output element size)
-     - 4, one per 8 byte lanes
-     - Packing select of 8 byte lanes in every beat of the row register
-   * - ``cmx_writer``
-     - ``g_group[g].beat_q`` (beat index of the row register)
-     - 4, one per 8 byte lanes
-     - Beat select of 8 byte lanes of the write request
-
-The lanes read the command fields one cycle after ``cmd``, which is within
-the two cycles by which ``cmd`` leads the first token. The stall
-copies are loaded from the next state of the skid, so every lane stalls in
-the same cycle as the shared control.
-
-10 Memories
-====
