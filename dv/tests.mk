@@ -195,7 +195,7 @@ $(BUILD)/tb/unit/%.res: $(BUILD)/tb/unit/%/Vtb tb-force
 # ----------------------------------------------------------------------------
 # Reference model self-test
 # ----------------------------------------------------------------------------
-$(BUILD)/tb/model/selftest: dv/model/cmx_model_selftest.c $(MODEL) $(MODEL_H)
+$(BUILD)/tb/model/selftest: dv/model/cmx_model_selftest.c $(MODEL) $(MODEL_H) sw/cmx_regs.h
 	@mkdir -p $(@D)
 	@$(CC) -O2 -std=gnu11 -Idv/model -Isw -I$(VERILATOR_INC)/vltstd -o $@ \
 	  dv/model/cmx_model_selftest.c $(MODEL) -lm

@@ -487,13 +487,13 @@ static void test_nan(void)
     check("NaN count", entry[1], 1);
     check("subnormal count", entry[2], 1);
     if (policy == CMX_NAN_PROPAGATE) {
-      check("propagate flags", entry[0], CMX_FLAG_NAN_OUT << 8);
+      check("propagate flags", entry[0], CMX_FLAG_NAN_OUT);
       check("propagate C(0,0)", golden_byte(C_BASE, 3), 0x7F);
       check("propagate C(0,0) byte 2", golden_byte(C_BASE, 2), 0xC0);
       check("propagate C(0,1)", golden_byte(C_BASE, 7), 0x7F);
     } else {
       /* 1.0 and 2^-9 */
-      check("zero flags", entry[0], CMX_FLAG_NAN_ZEROED << 8);
+      check("zero flags", entry[0], CMX_FLAG_NAN_ZEROED);
       check("zero C(0,0)", golden_byte(C_BASE, 3), 0x3F);
       check("zero C(0,0) byte 2", golden_byte(C_BASE, 2), 0x80);
       check("zero C(0,1)", golden_byte(C_BASE, 7), 0x3B);
@@ -527,7 +527,7 @@ static void test_saturation_count(void)
   desc = gemm(9, 1, 1, CMX_IN_I8_I8, CMX_OUT_I8);
   check("saturation code", run(0, &desc, entry), CMX_ST_OK);
   check("saturation count", entry[3], 9);
-  check("saturation flag", entry[0], CMX_FLAG_SATURATED << 8);
+  check("saturation flag", entry[0], CMX_FLAG_SATURATED);
 }
 
 /* ==========================================================================
@@ -547,7 +547,7 @@ static void test_read_errors(void)
   desc = gemm(16, 1, 1, CMX_IN_I8_I8, CMX_OUT_I8);
   cmx_spad_set_bad(A_BASE + 9, 1);
   check("A error code", run(0, &desc, entry), CMX_ST_READ_ERROR);
-  check("A error entry", entry[0], (1u << 16) | (CMX_FLAG_SUPPRESSED << 8) | CMX_ST_READ_ERROR);
+  check("A error entry", entry[0], (1u << 16) | CMX_FLAG_SUPPRESSED | CMX_ST_READ_ERROR);
   check("write to the good tile", cmx_model_check_write(0, C_BASE + 7, &strb), 0);
   check("write to the suppressed tile", cmx_model_check_write(0, C_BASE + 8, &strb) != 0, 1);
 
