@@ -149,3 +149,39 @@ and is settled in the specification.
      - ENABLE stays clear and writes of 1 are ignored until ``ABORT_DONE``,
        including in the write that sets ``ABORT``.
      - ``abort_enable``
+
+3 Findings of the control distribution and memory review
+=========================================================
+
+The bounded-fanout control of the PE array, post-processing and writer, and
+the register-file macros behind ``cmx_ram_1r1w`` changed the architecture
+and were reviewed in the same way. The review worked flush in the drain
+lookahead and with the drain FIFO full, drain stalls of 0 to 40 cycles, a
+format change between commands, back-to-back tiles with K = 1, an output
+ready that toggles every cycle, parameter set release, the writer copies at
+tile and command boundaries, the RAM FIFO at every fill level with push, pop
+and flush in one cycle, and a status write held against a table read. It
+found one fault, listed below. The drain throughput, the abort bound, the
+utilization budget and the 16-cycle descriptor budget were recomputed and
+hold.
+
+.. list-table:: Findings of the control distribution and memory review
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - The memory section promised that a register-file read holds its word
+       while ``rd_en`` is low, and the macro model did so, but the macro
+       liberty view gives the output only in the cycle after a read. A user
+       that relied on the hold would pass in simulation and fail on the
+       macro.
+     - low
+     - The model returns X in every cycle but the one after a read, and
+       the section states it.
+     - ``tb_cmx_ram_fifo``, ``tb_cmx_csr_table``, the top-level suite
+

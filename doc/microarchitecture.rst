@@ -352,8 +352,9 @@ give up one byte column across all rows each cycle, which no 1R1W RAM can
 do. The remaining FIFOs and parameter sets hold fewer than 4,096 bits each
 at DIM 32.
 
-A read is clocked. ``rd_data`` shows the word at ``rd_addr`` one cycle after
-``rd_en`` is sampled high and then holds it while ``rd_en`` is low. A
+A read is clocked. ``rd_data`` shows the word at ``rd_addr`` in the cycle
+after ``rd_en`` is sampled high and is undefined in every other cycle, as
+the macro liberty view promises nothing more. A
 write is taken at the clock edge with ``wr_en`` high and can be read from
 the next cycle. The behaviour in the following cases is not defined, and
 no user relies on it:

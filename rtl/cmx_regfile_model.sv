@@ -30,14 +30,14 @@ module cmx_regfile_model #(
   // --------------------------------------------------------------------------
   // Read port
   // --------------------------------------------------------------------------
-  // The output holds its last word while ren_in is low. The liberty view
-  // gives no result for a read of the word written on the same edge, so the
-  // model returns X for it.
+  // The liberty view promises the output only in the cycle after a read, and
+  // gives no result for a read of the word written on the same edge. The
+  // model returns X in both other cases, so a user that relies on a held
+  // word fails in simulation.
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      if (wen_in && waddr_in == raddr_in) rdata_out <= 'x;
-      else rdata_out <= mem[raddr_in];
-    end
+    if (!ren_in) rdata_out <= 'x;
+    else if (wen_in && waddr_in == raddr_in) rdata_out <= 'x;
+    else rdata_out <= mem[raddr_in];
   end
 
   // --------------------------------------------------------------------------
