@@ -5,22 +5,14 @@
 // ============================================================================
 // Checker counts
 // ============================================================================
-int unsigned cover_int_commands;
-int unsigned cover_fp8_commands;
-
-// Counts a command that will retire OK or READ_ERROR for the two checkers
-function automatic void cover_count(input cmx_desc_t desc);
-  if (desc.in_fmt != IN_E4_E4) cover_int_commands++;
-  if (desc.in_fmt == IN_E4_E4 || desc.out_fmt != OUT_I8) cover_fp8_commands++;
-endfunction
-
+// The environment counts every data command staged with intent OK or -1 by
+// the checker that takes it
 task automatic cover_submit(input cmx_desc_t desc, input int intent = -1);
-  cover_count(desc);
   submit(desc, intent);
 endtask
 
 task automatic cover_declare();
-  declare_checked(cover_int_commands, cover_fp8_commands);
+  declare_checked(staged_int, staged_fp8);
 endtask
 
 // ============================================================================
@@ -159,7 +151,6 @@ task automatic test_cover_read_errors();
       1: submit_fault(desc, a_beat(desc, last_row + 1, 1), n_tiles(desc));
       default: submit_fault(desc, a_beat(desc, desc.m - 1, chunks - 1), n_tiles(desc));
     endcase
-    cover_count(desc);
   end
 
   // operand B: rows 0, K/2 and K-1 of the beat that holds the last column
@@ -167,13 +158,11 @@ task automatic test_cover_read_errors();
   foreach (lengths[i]) begin
     desc = make_gemm(2 * Dim + 3, 2 * Dim + 1, 96);
     submit_fault(desc, b_beat(desc, lengths[i], 2 * Dim), b_beat_tiles(desc, 2 * Dim));
-    cover_count(desc);
   end
 
   // a parameter beat and a descriptor
   desc = make_gemm(2 * Dim + 3, 2 * Dim + 1, 40);
   submit_fault(desc, longint'(desc.p_base), m_tiles(desc));
-  cover_count(desc);
   submit_desc_fault();
 
   check_faults(suppressed);
@@ -394,7 +383,6 @@ task automatic test_cover_prefetch_hold();
   vif.hold_a <= 1'b1;
   wait_cycles(20);
   desc = make_gemm(Dim + 3, Dim + 1, 72);
-  cover_count(desc);
   stage(desc);
   doorbell(taken, 0);
   wait_cycles(40);
