@@ -471,5 +471,6 @@ saturation tally of ``cmx_post`` to a free value.
 
 Each property is also written as a concurrent assertion in a checker under
 ``dv/bind``, bound into every instance of its unit. In simulation the
-checkers compare against reference queues instead of tags. The abort checker applies the 300-cycle bound of
-the specification only to aborts whose ports met the stall limits above.
+checkers compare against reference queues instead of tags. The abort
+checker applies the 300-cycle bound of the specification only to aborts
+whose ports met the stall limits above.
