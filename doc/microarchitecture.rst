@@ -201,7 +201,10 @@ line of i stages and column j of B through a delay line of j stages, so the
 array sees ``wf_a[i]`` and ``wf_flags[i]`` i cycles and ``wf_b[j]`` j cycles
 after row 0 and column 0. ``wf_flags.poison`` is the OR of ``a_col_poison``
 and ``b_row_err`` over the tile and is meaningful with ``last``.
-``wf_launch`` pulses once per launched wavefront.
+``wf_flags.fp`` is set on every wavefront launched while ``cmd.in_fmt`` is
+E4M3 x E4M3, so the input format travels with the operands. Every flag is
+low on a cycle without a launch. ``wf_launch`` pulses once per launched
+wavefront.
 
 8 PE array
 ==========
@@ -209,20 +212,100 @@ and ``b_row_err`` over the tile and is meaningful with ``last``.
 PE(i, j) receives A and its flags from the left and B from above, and passes
 both on through a register. A wavefront thus reaches PE(i, j) i + j cycles
 after it enters row 0 and column 0. Each PE has three stages: multiply,
-align and accumulate. The mode (``cmd.in_fmt``) is registered per row before
-it fans out. ``first`` loads the accumulator with the product and ``last``
-copies the final sum and the NaN sticky bit into the shadow register. Once
-PE(DIM-1, DIM-1) has captured, the shadow registers of each column shift
-down one row per cycle into ``dr_acc``, the bottom row (DIM-1) first, with
-``dr_row`` giving the row index and ``dr_last`` marking row 0. ``dr_poison``
-is the tile's poison flag. ``drain_free`` pulses once the last row has been
-taken.
+align and accumulate. The multiply stage decodes the operands by
+``wf_flags.fp`` and the align stage by a registered copy of it, so each PE
+holds its own copy of the format and tiles of both formats can follow each
+other without a gap. ``first`` loads the accumulator with the product and
+``last`` copies the final sum and the NaN sticky bit into the shadow
+register. Once PE(DIM-1, DIM-1) has captured, the shadow registers of each
+column shift down one row per cycle into the drain FIFO and from there to
+``dr_acc``, the bottom row (DIM-1) first, with ``dr_row`` giving the row
+index and ``dr_last`` marking row 0. ``dr_poison`` is the tile's poison
+flag. ``drain_free`` pulses once the last row has been taken. When
+``dr_nan[j]`` is set, ``dr_acc[j]`` has no meaning.
 
-The PE control state clears one cycle after ``flush``, and the array
-presents no drain row from the cycle after ``flush``, so no wavefront may
-arrive in the cycle after ``flush``. When ``dr_nan[j]`` is set, ``dr_acc[j]``
-has no meaning. The first row is presented two cycles after PE(DIM-1, DIM-1)
-captures, and rows then follow at one per cycle while ``dr_ready`` is high.
+8.1 Control distribution
+------------------------
+
+Flush and the drain shift reach the PEs through a tree of registers, so no
+flop drives more than one row of copies or one group of eight PEs. The
+levels are listed in the following table.
+
+.. list-table:: Control distribution tree
+   :header-rows: 1
+
+   * - Level
+     - Registers
+     - Copies at DIM 32
+     - Load of each copy
+   * - Root
+     - ``flush_stage_q[0]``, ``drain_stage_q[0].valid``
+     - 1 each
+     - DIM row copies and the next control stage
+   * - Row
+     - ``flush_row_q``, ``shift_row_q``
+     - 32 each
+     - DIM / 8 group copies (4 at DIM 32)
+   * - Group
+     - ``flush_group_q``, ``shift_group_q``
+     - 128 each
+     - 8 PEs
+
+Each copy is written in its own ``always_ff`` with a ``keep`` attribute.
+Yosys merges flops that share an input and would otherwise fold every level
+back into one flop. Stages 1 and 2 of ``flush_stage_q`` and
+``drain_stage_q`` run in step with the row and group copies and feed the
+array's own control, and assertions check that every copy equals its stage.
+
+A PE therefore sees flush and each shift three cycles after the root
+decides them. The drain is started three cycles earlier to match. It is
+triggered by the capture in PE(DIM-1, DIM-3), which the bottom row makes
+exactly two cycles before PE(DIM-1, DIM-1), so the first shift reaches the
+grid in the cycle after the last capture.
+
+8.2 Drain FIFO
+--------------
+
+A shift is decided three cycles before its row is pushed into the drain
+FIFO. The credit count ``drain_used`` holds the rows in the FIFO plus the
+rows decided and not yet pushed, and a shift is decided when the count is
+below the FIFO depth or a row is popped in the same cycle. The FIFO has four
+entries, one for each row in flight and one for the row being popped, so
+rows follow at one per cycle whenever ``dr_ready`` is high, including the
+cycle after a stall. The drain timing is given in the following table.
+
+.. list-table:: Drain timing
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Last capture in PE(DIM-1, DIM-1) to first row presented, drain path
+       empty
+     - 2 cycles
+   * - Shift decision to row pushed
+     - 3 cycles
+   * - Rows per cycle while ``dr_ready`` is high
+     - 1
+   * - Drain FIFO depth
+     - 4 entries
+
+Each FIFO entry is DIM x 55 bits of results plus row, last and poison
+(1,767 bits at DIM 32), so the FIFO is built from flops. A register-file
+macro of 32 or more words would stand mostly empty at a depth of four.
+
+8.3 Flush
+---------
+
+The PE control state clears at the third clock edge after the one that
+samples ``flush``. No wavefront may reach the array in the three cycles
+after ``flush``, because the PE flush would remove it. ``cmx_top`` meets
+this, since the flush ends an abort and no operands reach ``cmx_feed``
+before the next command has been fetched and its reads returned. The drain
+state and the FIFO are held clear from ``flush`` until the PEs have taken
+it, so a capture still in flight starts no drain, and the array presents no
+drain row from the cycle after ``flush``. Shifts already on their way
+through the tree still move the shadow registers, but their rows are not
+pushed.
 
 9 Post-processing and writer
 ============================

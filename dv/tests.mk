@@ -61,7 +61,7 @@ TB_ARGS_gemm_rand.3  := +latency=1
 # the known-issues list.
 KNOWN_FAIL ?=
 
-UNIT_TESTS := tb_cmx_pe_array tb_cmx_post_lane
+UNIT_TESTS := tb_cmx_pe_array tb_cmx_pe_drain tb_cmx_post_lane
 
 # ----------------------------------------------------------------------------
 # Result files

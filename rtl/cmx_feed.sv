@@ -8,6 +8,10 @@ module cmx_feed #(
     input  logic                                      rst_n,
     input  logic                                      flush,
     input  logic                                      cmd_start,
+    // Only in_fmt is used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  cmx_pkg::cmx_desc_t                        cmd,
+    // verilator lint_on UNUSEDSIGNAL
     // A columns from cmx_stage_a
     input  logic                                      a_col_valid,
     output logic                                      a_col_ready,
@@ -78,6 +82,7 @@ module cmx_feed #(
       launch_flags.first  <= launch && a_col_first;
       launch_flags.last   <= launch && a_col_last;
       launch_flags.poison <= launch && poison_next;
+      launch_flags.fp     <= launch && cmd.in_fmt == IN_E4_E4;
     end
   end
 

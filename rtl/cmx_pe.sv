@@ -9,7 +9,6 @@ module cmx_pe
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              flush,
-    input  logic                              fp_mode,
     // operands in
     input  logic          [              7:0] a_in,
     input  cmx_wf_flags_t                     flags_in,
@@ -82,6 +81,7 @@ module cmx_pe
   logic                           mul_valid;
   logic                           mul_first;
   logic                           mul_last;
+  logic                           mul_fp;
 
   logic signed [             7:0] factor_a;
   logic signed [             7:0] factor_b;
@@ -91,8 +91,8 @@ module cmx_pe
 
   assign offset_a = fp_exponent_offset(a_in[6:3]);
   assign offset_b = fp_exponent_offset(b_in[6:3]);
-  assign factor_a = fp_mode ? fp_signed_significand(a_in) : a_in;
-  assign factor_b = fp_mode ? fp_signed_significand(b_in) : b_in;
+  assign factor_a = flags_in.fp ? fp_signed_significand(a_in) : a_in;
+  assign factor_b = flags_in.fp ? fp_signed_significand(b_in) : b_in;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,7 +114,8 @@ module cmx_pe
     if (flags_in.valid) begin
       mul_product <= ProductWidth'(factor_a * factor_b);
       mul_shift   <= ShiftWidth'(offset_a) + ShiftWidth'(offset_b);
-      mul_nan     <= fp_mode && (fp_is_nan(a_in[6:0]) || fp_is_nan(b_in[6:0]));
+      mul_nan     <= flags_in.fp && (fp_is_nan(a_in[6:0]) || fp_is_nan(b_in[6:0]));
+      mul_fp      <= flags_in.fp;
     end
   end
 
@@ -153,7 +154,7 @@ module cmx_pe
 
   always_ff @(posedge clk) begin
     if (mul_valid) begin
-      align_term <= fp_mode ? fp_term : int_term;
+      align_term <= mul_fp ? fp_term : int_term;
       align_nan  <= mul_nan;
     end
   end
@@ -211,7 +212,7 @@ module cmx_pe
   else $error("cmx_pe: capture and drain shift in the same cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mul_valid && !flush && fp_mode |=> align_term >= -TermMax && align_term <= TermMax)
+      mul_valid && !flush && mul_fp |=> align_term >= -TermMax && align_term <= TermMax)
   else $error("cmx_pe: E4M3 term out of range");
 
   assert property (@(posedge clk) disable iff (!rst_n) align_valid |-> !$isunknown(align_term))

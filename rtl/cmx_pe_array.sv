@@ -9,10 +9,6 @@ module cmx_pe_array
     input  logic                                               clk,
     input  logic                                               rst_n,
     input  logic                                               flush,
-    // Only in_fmt is used here.
-    // verilator lint_off UNUSEDSIGNAL
-    input  cmx_desc_t                                          cmd,
-    // verilator lint_on UNUSEDSIGNAL
     // wavefront in
     input  logic          [    Cfg.dim-1:0][              7:0] wf_a,
     input  logic          [    Cfg.dim-1:0][              7:0] wf_b,
@@ -30,7 +26,19 @@ module cmx_pe_array
 
   localparam int unsigned Dim = Cfg.dim;
   localparam int unsigned AccWidth = Cfg.acc_width;
-  localparam int unsigned DrainDepth = 2;
+
+  // Control reaches a PE through a root flop, a row copy and a group copy
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned Groups = Dim / GroupSize;
+  localparam int unsigned ControlLatency = 3;
+
+  // One entry per cycle of decision-to-push latency, plus the one being popped
+  localparam int unsigned DrainDepth = ControlLatency + 1;
+  localparam int unsigned UsedWidth = $clog2(DrainDepth + 1);
+
+  // Captures of the bottom row run one column per cycle, so this column
+  // captures exactly ControlLatency - 1 cycles before PE(Dim-1, Dim-1).
+  localparam int unsigned StartColumn = Dim - ControlLatency;
 
   typedef struct packed {
     logic [Dim-1:0][AccWidth-1:0] acc;
@@ -40,23 +48,75 @@ module cmx_pe_array
     logic                         poison;
   } drain_row_t;
 
-  // ==========================================================================
-  // Row control registers
-  // ==========================================================================
-  logic [Dim-1:0] fp_row_q;
-  logic [Dim-1:0] flush_row_q;
-  logic [Dim-1:0] shift_row_q;
-  logic           shift_d;
+  typedef struct packed {
+    logic                   valid;
+    logic [DimIdxWidth-1:0] row;
+    logic                   last;
+  } drain_step_t;
 
+  // ==========================================================================
+  // Control roots
+  // ==========================================================================
+  logic        [ControlLatency-1:0] flush_stage_q;
+  drain_step_t [ControlLatency-1:0] drain_stage_q;
+  drain_step_t                      drain_step;
+
+  // Stages 1 and up are the control copies of the row and group levels.
+  // They carry the keep attribute for the same reason as the copies.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fp_row_q    <= '0;
-      flush_row_q <= '0;
-      shift_row_q <= '0;
+      flush_stage_q <= '0;
+      drain_stage_q <= '0;
     end else begin
-      fp_row_q    <= {Dim{cmd.in_fmt == IN_E4_E4}};
-      flush_row_q <= {Dim{flush}};
-      shift_row_q <= {Dim{shift_d}};
+      flush_stage_q <= {flush_stage_q[ControlLatency-2:0], flush};
+      drain_stage_q <= {drain_stage_q[ControlLatency-2:0], drain_step};
+    end
+  end
+
+  // ==========================================================================
+  // Row and group copies
+  // ==========================================================================
+  // Every copy has an always_ff of its own with a keep attribute. Yosys merges
+  // flops that share an input, and without it each level would fold back into
+  // one flop that drives the whole grid.
+  logic flush_group[Dim][Groups];
+  logic shift_group[Dim][Groups];
+
+  for (genvar row = 0; row < Dim; row++) begin : g_row_copy
+    logic flush_row_q;
+    logic shift_row_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) flush_row_q <= 1'b0;
+      else flush_row_q <= flush_stage_q[0];
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) shift_row_q <= 1'b0;
+      else shift_row_q <= drain_stage_q[0].valid;
+    end
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group_copy
+      logic flush_group_q;
+      logic shift_group_q;
+
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) flush_group_q <= 1'b0;
+        else flush_group_q <= flush_row_q;
+      end
+
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) shift_group_q <= 1'b0;
+        else shift_group_q <= shift_row_q;
+      end
+
+      assign flush_group[row][group] = flush_group_q;
+      assign shift_group[row][group] = shift_group_q;
     end
   end
 
@@ -91,15 +151,14 @@ module cmx_pe_array
       ) u_pe (
           .clk           (clk),
           .rst_n         (rst_n),
-          .flush         (flush_row_q[row]),
-          .fp_mode       (fp_row_q[row]),
+          .flush         (flush_group[row][col/GroupSize]),
           .a_in          (a_link[row][col]),
           .flags_in      (flags_link[row][col]),
           .b_in          (b_link[row][col]),
           .a_out         (a_link[row][col+1]),
           .flags_out     (flags_link[row][col+1]),
           .b_out         (b_link[row+1][col]),
-          .shift         (shift_row_q[row]),
+          .shift         (shift_group[row][col/GroupSize]),
           .shadow_in     (shadow_link[row][col]),
           .shadow_nan_in (nan_link[row][col]),
           .shadow_out    (shadow_link[row+1][col]),
@@ -112,51 +171,55 @@ module cmx_pe_array
   // ==========================================================================
   // Drain control
   // ==========================================================================
-  logic                                  flush_q;
-  logic                                  flush_any;
-  logic                                  shift_q;
-  logic                                  drain_start;
-  logic       [         DimCntWidth-1:0] rows_to_shift;
-  logic       [         DimCntWidth-1:0] rows_next;
-  logic                                  poison_q;
+  logic                         flush_any;
+  logic                         drain_start;
+  logic       [DimCntWidth-1:0] rows_left;
+  logic       [DimCntWidth-1:0] rows_ready;
+  logic       [  UsedWidth-1:0] drain_used;
+  logic                         credit;
+  logic                         shift_d;
+  logic                         poison_q;
 
-  logic                                  push_ready;
-  drain_row_t                            push_row;
-  drain_row_t                            pop_row;
-  logic                                  pop;
-  logic                                  fifo_empty;
-  logic                                  fifo_full;
-  logic       [$clog2(DrainDepth+1)-1:0] fill;
-  logic       [$clog2(DrainDepth+1)-1:0] fill_next;
+  logic                         push_valid;
+  logic                         push_ready;
+  drain_row_t                   push_row;
+  drain_row_t                   pop_row;
+  logic                         pop;
+  logic                         fifo_empty;
+  logic                         fifo_full;
+  logic       [  UsedWidth-1:0] fill;
 
-  // The PEs see flush one cycle late, so the drain state is held clear for
-  // that cycle too and a capture still in flight cannot start a drain.
-  assign flush_any   = flush || flush_q;
-  assign drain_start = capture[Dim-1][Dim-1];
-  assign rows_next   = drain_start ? DimCntWidth'(Dim) : rows_to_shift - DimCntWidth'(shift_q);
+  // The PEs see flush ControlLatency cycles late. The drain state is held
+  // clear until then, so a capture still in flight cannot start a drain.
+  assign flush_any        = flush || (flush_stage_q != '0);
+  assign drain_start      = capture[Dim-1][StartColumn];
+  assign rows_ready       = drain_start ? DimCntWidth'(Dim) : rows_left;
 
-  // Decide each shift a cycle early, so the enable leaves a flop before it
-  // reaches the grid. Two FIFO entries then keep one row per cycle.
-  assign pop         = dr_valid && dr_ready;
-  assign fill_next   = fill + $bits(fill)'(shift_q) - $bits(fill)'(pop);
-  assign shift_d     = !flush_any && (rows_next != '0) && (fill_next < $bits(fill)'(DrainDepth));
+  // A shift is decided ControlLatency cycles before its row is pushed, so
+  // the credit counts rows in the FIFO and rows on their way to it.
+  assign pop              = dr_valid && dr_ready;
+  assign credit           = (drain_used != UsedWidth'(DrainDepth)) || pop;
+  assign shift_d          = !flush_any && (rows_ready != '0) && credit;
+
+  assign drain_step.valid = shift_d;
+  assign drain_step.row   = DimIdxWidth'(rows_ready - 1'b1);
+  assign drain_step.last  = (rows_ready == DimCntWidth'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_q       <= 1'b0;
-      shift_q       <= 1'b0;
-      rows_to_shift <= '0;
-      poison_q      <= 1'b0;
-      drain_free    <= 1'b0;
+      rows_left  <= '0;
+      drain_used <= '0;
+      poison_q   <= 1'b0;
+      drain_free <= 1'b0;
     end else begin
-      flush_q    <= flush;
-      shift_q    <= shift_d;
       drain_free <= !flush_any && pop && dr_last;
       if (flush_any) begin
-        rows_to_shift <= '0;
-        poison_q      <= 1'b0;
+        rows_left  <= '0;
+        drain_used <= '0;
+        poison_q   <= 1'b0;
       end else begin
-        rows_to_shift <= rows_next;
+        rows_left  <= rows_ready - DimCntWidth'(shift_d);
+        drain_used <= drain_used + UsedWidth'(shift_d) - UsedWidth'(pop);
         if (wf_flags[0].valid && wf_flags[0].last) poison_q <= wf_flags[0].poison;
       end
     end
@@ -165,13 +228,16 @@ module cmx_pe_array
   // ==========================================================================
   // Drain output
   // ==========================================================================
+  // The FIFO stays in flops. Its few entries are each a full row wide, and a
+  // register-file macro deep enough for that width would stand mostly empty.
   for (genvar col = 0; col < Dim; col++) begin : g_drain
     assign push_row.acc[col] = shadow_link[Dim][col];
     assign push_row.nan[col] = nan_link[Dim][col];
   end
 
-  assign push_row.row    = DimIdxWidth'(rows_to_shift - 1'b1);
-  assign push_row.last   = (rows_to_shift == DimCntWidth'(1));
+  assign push_valid      = drain_stage_q[ControlLatency-1].valid && !flush_any;
+  assign push_row.row    = drain_stage_q[ControlLatency-1].row;
+  assign push_row.last   = drain_stage_q[ControlLatency-1].last;
   assign push_row.poison = poison_q;
 
   cmx_fifo #(
@@ -181,7 +247,7 @@ module cmx_pe_array
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush_any),
-      .push_valid(shift_q),
+      .push_valid(push_valid),
       .push_ready(push_ready),
       .push_data (push_row),
       .pop_valid (dr_valid),
@@ -202,50 +268,85 @@ module cmx_pe_array
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic [Dim*Dim-1:0] capture_flat;
-  logic [    Dim-1:0] wf_valid;
-  logic               tile_held;
+  logic [       Dim-1:0] wf_valid;
+  logic [       Dim-1:0] flush_rows;
+  logic [       Dim-1:0] shift_rows;
+  logic [Dim*Groups-1:0] flush_groups;
+  logic [Dim*Groups-1:0] shift_groups;
+  logic [   UsedWidth:0] in_flight;
+  logic                  tile_held;
 
   for (genvar row = 0; row < Dim; row++) begin : g_wf_valid
-    assign wf_valid[row] = wf_flags[row].valid;
+    assign wf_valid[row]   = wf_flags[row].valid;
+    assign flush_rows[row] = g_row_copy[row].flush_row_q;
+    assign shift_rows[row] = g_row_copy[row].shift_row_q;
   end
 
-  for (genvar row = 0; row < Dim; row++) begin : g_capture_row
-    for (genvar col = 0; col < Dim; col++) begin : g_capture_col
-      assign capture_flat[row*Dim+col] = capture[row][col];
+  for (genvar row = 0; row < Dim; row++) begin : g_group_flat
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      assign flush_groups[row*Groups+group] = flush_group[row][group];
+      assign shift_groups[row*Groups+group] = shift_group[row][group];
     end
   end
 
-  // A tile is held from its first capture until its last row leaves the grid
+  always_comb begin
+    in_flight = ($bits(in_flight))'(fill);
+    for (int stage = 0; stage < ControlLatency; stage++)
+    in_flight += ($bits(in_flight))'(drain_stage_q[stage].valid);
+  end
+
+  // A tile is held from its first capture until its last row is pushed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tile_held <= 1'b0;
     else if (flush_any) tile_held <= 1'b0;
     else if (capture[0][0]) tile_held <= 1'b1;
-    else if (shift_q && push_row.last) tile_held <= 1'b0;
+    else if (push_valid && push_row.last) tile_held <= 1'b0;
   end
 
   initial
     assert (Dim == 8 || Dim == 16 || Dim == 32)
     else $fatal(1, "cmx_pe_array: Dim must be 8, 16 or 32");
 
+  initial
+    assert (Dim % GroupSize == 0 && StartColumn < Dim)
+    else $fatal(1, "cmx_pe_array: Dim must be a multiple of the group size");
+
+  // Copies agree with their control stage
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_rows == {Dim{flush_stage_q[1]}} && shift_rows == {Dim{drain_stage_q[1].valid}})
+  else $error("cmx_pe_array: row copies disagree");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_groups == {(Dim * Groups) {flush_stage_q[ControlLatency-1]}}
+      && shift_groups == {(Dim * Groups) {drain_stage_q[ControlLatency-1].valid}})
+  else $error("cmx_pe_array: group copies disagree");
+
+  // Drain credit and FIFO
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_ready && !fifo_full)
+  else $error("cmx_pe_array: drain FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) drain_used <= UsedWidth'(DrainDepth))
+  else $error("cmx_pe_array: drain credit above the FIFO depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !flush_any |-> ($bits(
+      in_flight
+  ))'(drain_used) == in_flight)
+  else $error("cmx_pe_array: drain credit lost or duplicated");
+
+  // Tile order
   assert property (@(posedge clk) disable iff (!rst_n) !(capture[0][0] && tile_held))
   else $error("cmx_pe_array: next tile captured before the shadows drained");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (rows_to_shift != '0) |-> capture_flat == '0)
-  else $error("cmx_pe_array: capture during drain overwrites a shadow");
-
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_start |-> rows_to_shift == '0 && fifo_empty)
+      drain_start && !flush_any |-> rows_left == '0 && drain_used == '0 && fifo_empty)
   else $error("cmx_pe_array: drain started with a tile still in the drain path");
 
-  assert property (@(posedge clk) disable iff (!rst_n) shift_q |-> push_ready && !fifo_full)
-  else $error("cmx_pe_array: drain FIFO overflow");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_start && !flush_any |-> ##(ControlLatency - 1) (capture[Dim-1][Dim-1] || flush_any))
+  else $error("cmx_pe_array: drain start not followed by the last capture");
 
-  assert property (@(posedge clk) disable iff (!rst_n) shift_q |-> rows_to_shift != '0)
-  else $error("cmx_pe_array: shift without a captured tile");
-
-  assert property (@(posedge clk) disable iff (!rst_n) shift_q |-> shift_row_q == {Dim{1'b1}})
-  else $error("cmx_pe_array: row shift enables disagree");
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> tile_held)
+  else $error("cmx_pe_array: row pushed without a captured tile");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       dr_valid && !dr_ready && !flush |=> dr_valid && $stable(
@@ -261,8 +362,9 @@ module cmx_pe_array
   ))
   else $error("cmx_pe_array: drain row withdrawn or changed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) flush_q |-> wf_valid == '0)
-  else $error("cmx_pe_array: wavefront in the cycle after flush");
+  // Flush
+  assert property (@(posedge clk) disable iff (!rst_n) flush_stage_q != '0 |-> wf_valid == '0)
+  else $error("cmx_pe_array: wavefront before the PEs have taken flush");
 
   assert property (@(posedge clk) disable iff (!rst_n) drain_free |=> !drain_free)
   else $error("cmx_pe_array: drain_free longer than one cycle");
@@ -277,7 +379,8 @@ module cmx_pe_array
   always @(posedge clk) clocked_q <= 1'b1;
   // verilator lint_on PROCASSINIT
 
-  assert property (@(posedge clk) clocked_q && !rst_n |-> !dr_valid && !drain_free && !shift_q)
+  assert property (@(posedge clk) clocked_q && !rst_n |-> !dr_valid && !drain_free
+      && drain_stage_q == '0 && shift_groups == '0)
   else $error("cmx_pe_array: drain row during reset");
 `endif
 

@@ -337,6 +337,7 @@ package cmx_pkg;
     logic first;
     logic last;
     logic poison;
+    logic fp;
   } cmx_wf_flags_t;
 
   // Parameter beat written into a set of cmx_post

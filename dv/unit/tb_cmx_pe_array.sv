@@ -150,7 +150,6 @@ module tb_cmx_pe_array;
   logic                                          clk;
   logic                                          rst_n;
   logic                                          flush;
-  cmx_desc_t                                     cmd;
   logic          [        Dim-1:0][         7:0] wf_a;
   logic          [        Dim-1:0][         7:0] wf_b;
   cmx_wf_flags_t [        Dim-1:0]               wf_flags;
@@ -169,7 +168,6 @@ module tb_cmx_pe_array;
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .cmd       (cmd),
       .wf_a      (wf_a),
       .wf_b      (wf_b),
       .wf_flags  (wf_flags),
@@ -194,6 +192,7 @@ module tb_cmx_pe_array;
     bit           first;
     bit           last;
     bit           poison;
+    bit           fp;
     byte unsigned a[Dim];
     byte unsigned b[Dim];
   } wave_t;
@@ -237,6 +236,7 @@ module tb_cmx_pe_array;
     wave.first  = (launch_step == 0);
     wave.last   = (launch_step == tile.k - 1);
     wave.poison = wave.last && tile.poison;
+    wave.fp     = tile.fp;
     for (int lane = 0; lane < Dim; lane++) begin
       wave.a[lane] = tile.a[lane][launch_step];
       wave.b[lane] = tile.b[launch_step][lane];
@@ -261,6 +261,7 @@ module tb_cmx_pe_array;
       wf_flags[lane].first  = skew[lane].first;
       wf_flags[lane].last   = skew[lane].last;
       wf_flags[lane].poison = skew[lane].poison;
+      wf_flags[lane].fp     = skew[lane].valid && skew[lane].fp;
     end
   endfunction
 
@@ -363,10 +364,16 @@ module tb_cmx_pe_array;
     wait_cycles(3 * Dim);
   endtask
 
-  task automatic set_mode(input bit fp);
+  // The PEs take flush three cycles late, so no wavefront may reach them
+  // before then.
+  task automatic flush_array();
+    flush = 1'b1;
     wait_cycles(1);
-    cmd.in_fmt = fp ? IN_E4_E4 : IN_I8_I8;
-    wait_cycles(3);
+    flush = 1'b0;
+    clear_feed();
+    drive_skew();
+    if (dr_valid) fail("drain row in the cycle after flush");
+    wait_cycles(2);
   endtask
 
   function automatic int random_k();
@@ -378,7 +385,6 @@ module tb_cmx_pe_array;
   endfunction
 
   task automatic run_command(input kind_e kind, input int tiles);
-    set_mode(kind inside {KIND_FP, KIND_FP_NAN_ROW, KIND_FP_EXTREME});
     bubble_percent = ($urandom_range(0, 1) == 1) ? 0 : $urandom_range(5, 30);
     ready_percent  = ($urandom_range(0, 1) == 1) ? 100 : $urandom_range(30, 90);
     for (int index = 0; index < tiles; index++) launch_queue.push_back(make_tile(kind, random_k()));
@@ -387,17 +393,11 @@ module tb_cmx_pe_array;
 
   // Flush at a random point, then launch again as early as the feed can
   task automatic run_flush(input kind_e kind);
-    set_mode(kind inside {KIND_FP, KIND_FP_NAN_ROW, KIND_FP_EXTREME});
     bubble_percent = 10;
     ready_percent  = 50;
     for (int index = 0; index < 6; index++) launch_queue.push_back(make_tile(kind, random_k()));
     wait_cycles($urandom_range(1, 700));
-    flush = 1'b1;
-    wait_cycles(1);
-    flush = 1'b0;
-    clear_feed();
-    drive_skew();
-    if (dr_valid) fail("drain row in the cycle after flush");
+    flush_array();
     for (int index = 0; index < 4; index++) launch_queue.push_back(make_tile(kind, random_k()));
     wait_drained();
   endtask
@@ -405,26 +405,19 @@ module tb_cmx_pe_array;
   // Flush at each cycle around the last capture of a lone tile. Nothing may
   // drain afterwards, whether the capture came before or after the flush.
   task automatic run_flush_sweep(input int offset);
-    set_mode(1'b0);
     bubble_percent = 0;
     ready_percent  = 100;
     launch_queue.push_back(make_tile(KIND_INT8, $urandom_range(1, 6)));
     while (drain_queue.size() == 0) wait_cycles(1);
     wait_cycles(2 * Dim - 1 + offset);
-    flush = 1'b1;
-    wait_cycles(1);
-    flush = 1'b0;
-    clear_feed();
-    drive_skew();
+    flush_array();
     wait_cycles(4 * Dim);
     launch_queue.push_back(make_tile(KIND_INT8, $urandom_range(1, 6)));
     wait_drained();
   endtask
 
-  // Reset in mid-traffic, then launch in the first cycle after release.
-  // The row mode register leaves reset as integer, so integer tiles follow.
+  // Reset in mid-traffic, then launch in the first cycle after release
   task automatic run_reset(input kind_e kind);
-    set_mode(kind inside {KIND_FP, KIND_FP_NAN_ROW, KIND_FP_EXTREME});
     bubble_percent = 10;
     ready_percent  = 60;
     for (int index = 0; index < 6; index++) launch_queue.push_back(make_tile(kind, random_k()));
@@ -432,13 +425,22 @@ module tb_cmx_pe_array;
     rst_n = 1'b0;
     clear_feed();
     drive_skew();
-    cmd.in_fmt = IN_I8_I8;
     wait_cycles(2);
     @(posedge clk);
     #1 rst_n = 1'b1;
     bubble_percent = 0;
-    for (int index = 0; index < 4; index++)
-      launch_queue.push_back(make_tile(KIND_INT8, random_k()));
+    for (int index = 0; index < 4; index++) launch_queue.push_back(make_tile(kind, random_k()));
+    wait_drained();
+  endtask
+
+  // The format travels with each wavefront, so tiles of both formats can
+  // follow each other without a gap.
+  task automatic run_mixed(input int tiles);
+    kind_e kinds[4] = '{KIND_INT8, KIND_FP, KIND_INT4, KIND_FP_NAN_ROW};
+    bubble_percent = 0;
+    ready_percent  = ($urandom_range(0, 1) == 1) ? 100 : $urandom_range(30, 90);
+    for (int index = 0; index < tiles; index++)
+      launch_queue.push_back(make_tile(kinds[$urandom_range(0, 3)], random_k()));
     wait_drained();
   endtask
 
@@ -447,7 +449,6 @@ module tb_cmx_pe_array;
     failed      = 0;
     idle_cycles = 0;
     flush       = 1'b0;
-    cmd         = '0;
     dr_ready    = 1'b0;
     rst_n       = 1'b0;
     clear_feed();
@@ -462,13 +463,12 @@ module tb_cmx_pe_array;
     run_command(KIND_FP_NAN_ROW, 10);
     run_command(KIND_INT8, 20);
     run_command(KIND_FP, 30);
+    run_mixed(40);
 
     // extremes over the longest reduction
     bubble_percent = 0;
-    set_mode(1'b0);
     launch_queue.push_back(make_tile(KIND_INT_EXTREME, MaxK));
     wait_drained();
-    set_mode(1'b1);
     launch_queue.push_back(make_tile(KIND_FP_EXTREME, MaxK));
     wait_drained();
 
