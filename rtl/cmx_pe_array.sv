@@ -228,8 +228,8 @@ module cmx_pe_array
   // ==========================================================================
   // Drain output
   // ==========================================================================
-  // The FIFO stays in flops. Its few entries are each a full row wide, and a
-  // register-file macro deep enough for that width would stand mostly empty.
+  // The FIFO is kept in flops. Its four entries are a full row wide each,
+  // and a register-file macro of 32 or more words would stand mostly empty.
   for (genvar col = 0; col < Dim; col++) begin : g_drain
     assign push_row.acc[col] = shadow_link[Dim][col];
     assign push_row.nan[col] = nan_link[Dim][col];
