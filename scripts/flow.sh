@@ -2,16 +2,20 @@
 # ============================================================================
 # flow.sh : ASAP7 synthesis, timing and layout runs
 # ============================================================================
-# Usage: flow.sh synth|pnr OUT
+# Usage: flow.sh synth|pnr|gls|xcheck OUT
+# pnr reads UNITS (default every unit), PNR_PARALLEL (units at a time, 1)
+# and PNR_CORES (cores per unit, at most 4).
 set -euo pipefail
 
-mode=${1:?usage: flow.sh synth|pnr OUT}
-mkdir -p "${2:?usage: flow.sh synth|pnr OUT}"
+mode=${1:?usage: flow.sh synth|pnr|gls|xcheck OUT}
+mkdir -p "${2:?usage: flow.sh synth|pnr|gls|xcheck OUT}"
 out=$(cd "$2" && pwd)
 root=$(cd "$(dirname "$0")/.." && pwd)
 config=$root/syn/config.mk
-layout_units=(cmx_pe cmx_post_lane)
 hier_units=(cmx_pe cmx_post_lane)
+layout_units=(cmx_csr cmx_seq cmx_desc_check cmx_rd_mux cmx_agen_a cmx_agen_b cmx_stage_a cmx_stage_b
+  cmx_feed cmx_pe cmx_pe_array cmx_post cmx_post_lane cmx_writer)
+layout_dim=8
 
 fail() {
   echo "flow.sh: $*" >&2
@@ -27,15 +31,21 @@ for tool in make yosys openroad sta awk; do
 done
 
 orfs() {
-  TMPDIR=/tmp make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$out" "$@"
+  TMPDIR=/tmp env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$out" "$@"
 }
 
 flow_var() {
-  orfs "print-$1" | sed -n "s/^$1: //p"
+  local name=$1
+  shift
+  orfs "$@" "print-$name" | sed -n "s/^$name: //p"
 }
 
 results() {
   echo "$out/results/asap7/$1/base"
+}
+
+logs() {
+  echo "$out/logs/asap7/$1/base"
 }
 
 require() {
@@ -80,12 +90,35 @@ read_sdc $env(CMX_SDC)
 read_spef $env(CMX_SPEF)
 set_propagated_clock [all_clocks]
 
+# Fill cells are left out of the count. A hardened block counts as one cell.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] eq "CORE_SPACER"} { continue }
+  incr cells
+  if {[$master isBlock]} { incr macros }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / $dbu / $dbu}]
+
 puts "corner $env(CMX_CORNER)"
 puts "routed [design_is_routed]"
+puts "cells $cells"
+puts "macros $macros"
+puts [format "cell_area_um2 %.1f" $area]
+puts [format "die_area_um2 %.1f" $die_area]
+puts [format "worst_setup_ps %.1f" [sta::time_sta_ui [sta::worst_slack_cmd max]]]
+puts [format "worst_hold_ps %.1f" [sta::time_sta_ui [sta::worst_slack_cmd min]]]
 report_wns -max
 report_tns -max
 report_wns -min
 report_tns -min
+report_check_types -max_slew -max_capacitance -max_fanout
 report_checks -path_delay max -format end -group_path_count 5
 report_checks -path_delay min -format end -group_path_count 5
 TCL
@@ -141,36 +174,100 @@ synth() {
 # ----------------------------------------------------------------------------
 # Place and route of the units, timed at both corners
 # ----------------------------------------------------------------------------
-pnr() {
-  local cores unit results logs drc corner report key
-  cores=$(($(nproc) < 4 ? $(nproc) : 4))
+# Each unit runs under its own DESIGN_NICKNAME, so units can run side by
+# side in one WORK_HOME. A block is laid out first under its parent and
+# checked like a unit.
+unit_blocks() {
+  flow_var BLOCKS CMX_TOP="$1" CMX_DIM=$layout_dim
+}
 
-  for unit in "${layout_units[@]}"; do
-    results=$(results "$unit")
-    logs=$out/logs/asap7/$unit/base
+check_layout() {
+  local name=$1 nickname=$2 results logs drc corner report key
+  shift 2
+  results=$(results "$nickname")
+  logs=$(logs "$nickname")
 
-    echo "flow.sh: place and route $unit on $cores cores, log $out/make_pnr_$unit.log"
-    orfs CMX_TOP="$unit" NUM_CORES="$cores" finish >"$out/make_pnr_$unit.log" 2>&1 ||
-      fail "layout of $unit failed, see $out/make_pnr_$unit.log"
-    for file in "$results/6_final.odb" "$results/6_final.sdc" "$results/6_final.spef"; do
+  for file in "$results/6_final.odb" "$results/6_final.sdc" "$results/6_final.spef"; do
+    require "$file"
+  done
+  require "$logs/5_2_route.log"
+  drc=$(grep -o 'Number of violations = [0-9]*' "$logs/5_2_route.log" | tail -n 1 || true)
+  [[ -n $drc ]] || fail "no violation count in $logs/5_2_route.log"
+  echo "${drc##* }" >"$out/layout_${name}_drc.txt"
+  [[ $drc == "Number of violations = 0" ]] || fail "$name router DRC: '$drc' in $logs/5_2_route.log"
+
+  for corner in WC BC; do
+    report=$out/layout_${name}_$corner.rpt
+    CMX_LIBS=$(flow_var "${corner}_LIB_FILES" "$@") CMX_ODB=$results/6_final.odb \
+      CMX_SDC=$results/6_final.sdc CMX_SPEF=$results/6_final.spef CMX_CORNER=$corner \
+      openroad -no_init -no_splash -exit "$out/sta_layout.tcl" >"$report" 2>&1 ||
+      fail "timing of $name at $corner failed, see $report"
+    for key in '^routed 1$' '^cells [0-9]+$' '^worst_setup_ps ' '^worst_hold_ps ' \
+      '^wns max 0' '^wns min 0' '^tns max 0' '^tns min 0'; do
+      require_line "$report" "$key"
+    done
+    echo "flow.sh: $name $corner $(grep -E '^(routed|cells|worst_setup_ps|worst_hold_ps) ' "$report" | paste -sd ' ')"
+  done
+}
+
+pnr_unit() {
+  local unit=$1 cores=$2 nickname=${1}_dim$layout_dim block block_nickname results
+
+  for block in $(unit_blocks "$unit"); do
+    block_nickname=${nickname}_$block
+    results=$(results "$block_nickname")
+    echo "flow.sh: place and route block $block of $unit, log $out/make_pnr_${unit}_$block.log"
+    orfs DESIGN_CONFIG="$root/syn/$block/config.mk" CMX_TOP="$unit" CMX_DIM=$layout_dim NUM_CORES="$cores" \
+      generate_abstract >"$out/make_pnr_${unit}_$block.log" 2>&1 ||
+      fail "layout of block $block of $unit failed, see $out/make_pnr_${unit}_$block.log"
+    for file in "$results/$block.lef" "$results/${block}_WC.lib" "$results/${block}_BC.lib"; do
       require "$file"
     done
-    drc=$(grep -o 'Number of violations = [0-9]*' "$logs/5_2_route.log" | tail -n 1 || true)
-    [[ $drc == "Number of violations = 0" ]] || fail "router DRC: '${drc:-no count}' in $logs/5_2_route.log"
 
-    for corner in WC BC; do
-      report=$out/layout_${unit}_$corner.rpt
-      CMX_LIBS=$(flow_var "${corner}_LIB_FILES") CMX_ODB=$results/6_final.odb CMX_SDC=$results/6_final.sdc \
-        CMX_SPEF=$results/6_final.spef CMX_CORNER=$corner \
-        openroad -no_init -no_splash -exit "$out/sta_layout.tcl" >"$report" 2>&1 ||
-        fail "timing of $unit at $corner failed, see $report"
-      for key in '^routed 1$' '^wns max 0' '^wns min 0' '^tns max 0' '^tns min 0'; do
-        require_line "$report" "$key"
-      done
-      echo "flow.sh: $unit $corner $(grep -E '^(routed|wns|tns) ' "$report" | paste -sd ' ')"
-    done
-    echo "flow.sh: $unit routed with no DRC violation and no negative slack"
+    # The parent lists the block model under its typical name and reads it
+    # for synthesis only, where the slow model is the one to use.
+    cp -p "$results/${block}_WC.lib" "$results/${block}_typ.lib"
+    check_layout "$unit.$block" "$block_nickname" DESIGN_CONFIG="$root/syn/$block/config.mk" CMX_TOP="$unit" \
+      CMX_DIM=$layout_dim
   done
+
+  echo "flow.sh: place and route $unit on $cores cores, log $out/make_pnr_$unit.log"
+  orfs CMX_TOP="$unit" CMX_DIM=$layout_dim NUM_CORES="$cores" finish >"$out/make_pnr_$unit.log" 2>&1 ||
+    fail "layout of $unit failed, see $out/make_pnr_$unit.log"
+  check_layout "$unit" "$nickname" CMX_TOP="$unit" CMX_DIM=$layout_dim
+  echo "flow.sh: $unit routed with no DRC violation and no negative slack"
+}
+
+pnr() {
+  local units=(${UNITS:-${layout_units[@]}}) parallel=${PNR_PARALLEL:-1} cores unit running=0 failed=0 rows=()
+
+  cores=${PNR_CORES:-$(($(nproc) < 4 ? $(nproc) : 4))}
+  for unit in "${units[@]}"; do
+    [[ " ${layout_units[*]} " == *" $unit "* ]] || fail "unknown unit $unit"
+  done
+  [[ ${#units[@]} -gt 0 ]] || fail "no unit selected"
+
+  for unit in "${units[@]}"; do
+    if ((running >= parallel)); then
+      wait -n || failed=1
+      running=$((running - 1))
+    fi
+    pnr_unit "$unit" "$cores" &
+    running=$((running + 1))
+  done
+  while ((running > 0)); do
+    wait -n || failed=1
+    running=$((running - 1))
+  done
+
+  for unit in "${units[@]}"; do
+    for block in $(unit_blocks "$unit"); do
+      rows+=("$unit.$block")
+    done
+    rows+=("$unit")
+  done
+  python3 "$root/scripts/layout_report.py" "$out" "${rows[@]}" || failed=1
+  ((failed == 0)) || fail "at least one unit failed, see the messages above"
 }
 
 case $mode in

@@ -1,30 +1,41 @@
 # ============================================================================
 # config.mk : OpenROAD flow configuration for cmx_top on ASAP7
 # ============================================================================
-CMX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-CMX_DIM  ?= 32
-CMX_TOP  ?= cmx_top
-CMX_HIER ?= 0
+CMX_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+CMX_DIM   ?= 32
+CMX_TOP   ?= cmx_top
+CMX_HIER  ?= 0
+CMX_BLOCK ?=
 
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
-# A unit run (CMX_TOP other than cmx_top) takes the default configuration.
-# The PE and the post-processing lane do not depend on the array size.
-export PLATFORM           = asap7
-export DESIGN_NAME        = $(CMX_TOP)
-export VERILOG_FILES      = $(addprefix $(CMX_ROOT)/,$(shell cat $(CMX_ROOT)/rtl/cmx.f))
-export SDC_FILE           = $(CMX_ROOT)/syn/constraint.sdc
+# A unit run takes the parameters that cmx_top gives the unit at CMX_DIM.
+# A block config sets CMX_BLOCK and is run by the flow below its parent, so
+# CMX_TOP still names the parent there.
+export PLATFORM      = asap7
+export VERILOG_FILES = $(addprefix $(CMX_ROOT)/,$(shell cat $(CMX_ROOT)/rtl/cmx.f))
+export SDC_FILE      = $(CMX_ROOT)/syn/constraint.sdc
+
+cmx_unit_params = $(if $(filter cmx_rd_mux,$(1)),NumReq 2 MaxOutstanding cmx_pkg::cmx_cfg($(CMX_DIM)).rd_outstanding,Cfg cmx_pkg::cmx_cfg($(CMX_DIM)))
 
 ifeq ($(CMX_TOP),cmx_top)
+CMX_NICKNAME              = cmx_dim$(CMX_DIM)$(if $(filter 1,$(CMX_HIER)),_hier)
 export VERILOG_TOP_PARAMS = Dim $(CMX_DIM)
-ifeq ($(CMX_HIER),1)
-export DESIGN_NICKNAME    = cmx_dim$(CMX_DIM)_hier
 else
-export DESIGN_NICKNAME    = cmx_dim$(CMX_DIM)
+CMX_NICKNAME              = $(CMX_TOP)_dim$(CMX_DIM)
+endif
+
+ifeq ($(CMX_BLOCK),)
+export DESIGN_NAME        = $(CMX_TOP)
+export DESIGN_NICKNAME    = $(CMX_NICKNAME)
+ifneq ($(CMX_TOP),cmx_top)
+export VERILOG_TOP_PARAMS = $(call cmx_unit_params,$(CMX_TOP))
 endif
 else
-export DESIGN_NICKNAME    = $(CMX_TOP)
+export DESIGN_NAME        = $(CMX_BLOCK)
+export DESIGN_NICKNAME    = $(CMX_NICKNAME)_$(CMX_BLOCK)
+export VERILOG_TOP_PARAMS = $(call cmx_unit_params,$(CMX_BLOCK))
 endif
 
 # ----------------------------------------------------------------------------
@@ -54,12 +65,40 @@ endif
 export SYNTH_MEMORY_MAX_BITS = 32768
 
 # ----------------------------------------------------------------------------
+# Hardened blocks
+# ----------------------------------------------------------------------------
+# The array and the post-processing stage place their repeated unit as a
+# macro. A block stays below M6, where its parent runs the power stripes
+# that reach the block pins.
+ifeq ($(CMX_BLOCK),)
+CMX_BLOCKS_cmx_pe_array = cmx_pe
+CMX_BLOCKS_cmx_post     = cmx_post_lane
+ifneq ($(CMX_BLOCKS_$(CMX_TOP)),)
+export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export GDS_ALLOW_EMPTY   = $(subst $(space),|,$(BLOCKS))
+export MACRO_PLACE_HALO  = 2 2
+endif
+else
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
+# With CORNERS set, the abstract of a block is written as one model per
+# corner (cmx_pe_WC.lib, cmx_pe_BC.lib). The flow lists the block under
+# its typical name, so each corner swaps in its own model here.
+space :=
+space +=
+cmx_block_libs = $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block)_$(1).lib)
+cmx_cell_libs  = $(filter-out $(call cmx_block_libs,typ),$(ADDITIONAL_LIBS))
+
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(cmx_cell_libs) $(call cmx_block_libs,WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(cmx_cell_libs) $(call cmx_block_libs,BC)
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement
