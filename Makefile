@@ -111,17 +111,53 @@ mutant-run:
 # ----------------------------------------------------------------------------
 # Implementation (outside CI)
 # ----------------------------------------------------------------------------
+GLS_DIM     := 8
+GLS_NETLIST := $(BUILD)/syn/results/asap7/cmx_dim$(GLS_DIM)/base/1_2_yosys.v
+GLS_TESTS   := gls_gemm
+ASAP7_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS    = $(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*RVT*.v) $(ASAP7_CELLS)/empty.v
+GLS_MACROS   = $(shell grep -rl --include='*.v' --include='*.sv' '^module fakeregfile_' rtl dv)
+RES_GLS     := $(addprefix $(BUILD)/gls/results/,$(addsuffix .res,$(GLS_TESTS)))
+
+.PHONY: gls-cells
+
 synth:
 	scripts/flow.sh synth $(BUILD)/syn
 
 pnr:
 	scripts/flow.sh pnr $(BUILD)/pnr
 
-gls:
-	scripts/flow.sh gls $(BUILD)/syn
+gls: $(RES_GLS)
+	$(call tb_summary,$^)
 
-xcheck:
-	scripts/flow.sh xcheck $(BUILD)/syn
+xcheck: $(BUILD)/xcheck/tb_xcheck.vvp
+	@vvp -n $< > $(BUILD)/xcheck/xcheck.log 2>&1 || { tail -n 5 $(BUILD)/xcheck/xcheck.log; exit 1; }
+	@grep -E '^(PASS|FAIL)' $(BUILD)/xcheck/xcheck.log | head -n 20
+	@grep -q '^PASS' $(BUILD)/xcheck/xcheck.log && ! grep -q '^FAIL' $(BUILD)/xcheck/xcheck.log
+
+$(GLS_NETLIST):
+	@echo "missing $@, run make synth first"; exit 1
+
+gls-cells:
+	@test -d "$(ASAP7_CELLS)" -a -f "$(ASAP7_CELLS)/empty.v" || \
+	  { echo "no ASAP7 cell models in '$(ASAP7_CELLS)', FLOW_HOME must hold the OpenROAD flow"; exit 1; }
+
+# The netlist replaces the RTL of cmx_top and has no Dim parameter, so the
+# testbench override of it is let through with -Wno-PINNOTFOUND.
+$(BUILD)/gls/Vtb_top: $(GLS_NETLIST) $(TB_SRC) $(TB_INC) $(MODEL) $(MODEL_H) | gls-cells
+	@mkdir -p $(@D)
+	@echo "build tb_top on the Dim=$(GLS_DIM) netlist"
+	@$(VERILATOR) $(TB_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -GDim=$(GLS_DIM) --top-module tb_top \
+	  --Mdir $(@D)/obj -o $(CURDIR)/$@ rtl/cmx_pkg.sv $(TB_SRC) $(MODEL) $(GLS_NETLIST) $(GLS_CELLS) \
+	  $(GLS_MACROS) > $(@D)/build.log 2>&1 || { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
+
+$(BUILD)/gls/results/%.res: $(BUILD)/gls/Vtb_top tb-force
+	$(call tb_run,gls,$(BUILD)/gls/Vtb_top)
+
+$(BUILD)/xcheck/tb_xcheck.vvp: $(GLS_NETLIST) dv/gls/tb_xcheck.v | gls-cells
+	@mkdir -p $(@D)
+	@iverilog -g2012 -s tb_xcheck -o $@ dv/gls/tb_xcheck.v $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) \
+	  > $(@D)/build.log 2>&1 || { grep -v '^.*: sorry: ifnone' $(@D)/build.log | head -n 20; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -2,13 +2,13 @@
 # ============================================================================
 # flow.sh : ASAP7 synthesis, timing and layout runs
 # ============================================================================
-# Usage: flow.sh synth|pnr|gls|xcheck OUT
+# Usage: flow.sh synth|pnr OUT
 # pnr reads UNITS (default every unit), PNR_PARALLEL (units at a time, 1)
 # and PNR_CORES (cores per unit, at most 4).
 set -euo pipefail
 
-mode=${1:?usage: flow.sh synth|pnr|gls|xcheck OUT}
-mkdir -p "${2:?usage: flow.sh synth|pnr|gls|xcheck OUT}"
+mode=${1:?usage: flow.sh synth|pnr OUT}
+mkdir -p "${2:?usage: flow.sh synth|pnr OUT}"
 out=$(cd "$2" && pwd)
 root=$(cd "$(dirname "$0")/.." && pwd)
 config=$root/syn/config.mk
@@ -79,6 +79,22 @@ puts [format "area_um2 %.1f" $area]
 report_wns -max
 report_tns -max
 puts "failing_endpoints [sta::endpoint_violation_count max]"
+
+# Largest fanout, found as the worst violator of a zero fanout limit
+set_max_fanout 0 [current_design]
+set fanout_report [with_output_to_variable fanout_text { report_check_types -max_fanout }]
+set driver ""
+foreach line [split $fanout_text "\n"] {
+  if {[regexp {^(\S+)\s+0\s+([0-9]+)\s+-} $line -> driver fanout]} { break }
+}
+if {$driver eq ""} { error "no fanout check in the report" }
+if {[llength [get_ports -quiet $driver]]} {
+  set net $driver
+} else {
+  set net [get_full_name [get_nets -of_objects [get_pins $driver]]]
+}
+puts "max_fanout $fanout net $net driver $driver"
+
 report_checks -path_delay max -group_path_count 20 -format end
 report_checks -path_delay max -group_path_count 20 -fields {fanout} -digits 1
 TCL
@@ -128,10 +144,12 @@ time_netlist() {
   shift 2
   CMX_LIBS=$(flow_var WC_LIB_FILES) CMX_NETLISTS="$*" CMX_TOP=$top CMX_SDC=$root/syn/constraint.sdc \
     sta -no_init -no_splash -exit "$out/sta_synth.tcl" >"$report" 2>&1 || fail "sta $name failed, see $report"
-  for key in '^cells [0-9]+' '^area_um2 ' '^wns max ' '^tns max ' '^failing_endpoints ' '^Startpoint: '; do
+  for key in '^cells [0-9]+' '^area_um2 ' '^wns max ' '^tns max ' '^failing_endpoints ' '^max_fanout [0-9]+ net ' \
+    '^Startpoint: '; do
     require_line "$report" "$key"
   done
   echo "flow.sh: $name $(grep -E '^(cells|area_um2|wns max|tns max|failing_endpoints) ' "$report" | paste -sd ' ')"
+  echo "flow.sh: $name $(grep -E '^max_fanout ' "$report")"
 }
 
 # ----------------------------------------------------------------------------
@@ -151,10 +169,10 @@ synth() {
 
   for unit in "${hier_units[@]}"; do
     echo "flow.sh: synthesis $unit, log $out/make_$unit.log"
-    orfs CMX_TOP="$unit" "$(results "$unit")/1_2_yosys.v" >"$out/make_$unit.log" 2>&1 ||
+    orfs CMX_TOP="$unit" CMX_DIM=32 "$(results "${unit}_dim32")/1_2_yosys.v" >"$out/make_$unit.log" 2>&1 ||
       fail "synthesis $unit failed, see $out/make_$unit.log"
-    require "$(results "$unit")/1_2_yosys.v"
-    netlists+=("$(results "$unit")/1_2_yosys.v")
+    require "$(results "${unit}_dim32")/1_2_yosys.v"
+    netlists+=("$(results "${unit}_dim32")/1_2_yosys.v")
   done
 
   echo "flow.sh: synthesis Dim=32 hierarchical, log $out/make_dim32_hier.log"

@@ -801,6 +801,7 @@ class tb_env #(
   `include "tests_util.svh"
   `include "tests_numeric.svh"
   `include "tests_errors.svh"
+  `include "tests_gls.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -860,6 +861,7 @@ class tb_env #(
       "err_coincident": test_err_coincident();
       "err_enable_retire": test_err_enable_retire();
       "err_counters": test_err_counters();
+      "gls_gemm": test_gls_gemm();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
