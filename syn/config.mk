@@ -76,7 +76,7 @@ CMX_BLOCKS_cmx_post     = cmx_post_lane
 ifneq ($(CMX_BLOCKS_$(CMX_TOP)),)
 export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-export GDS_ALLOW_EMPTY   = $(subst $(space),|,$(BLOCKS))
+export GDS_ALLOW_EMPTY   = $(strip $(BLOCKS))
 export MACRO_PLACE_HALO  = 2 2
 endif
 else
@@ -90,8 +90,6 @@ endif
 # With CORNERS set, the abstract of a block is written as one model per
 # corner (cmx_pe_WC.lib, cmx_pe_BC.lib). The flow lists the block under
 # its typical name, so each corner swaps in its own model here.
-space :=
-space +=
 cmx_block_libs = $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block)_$(1).lib)
 cmx_cell_libs  = $(filter-out $(call cmx_block_libs,typ),$(ADDITIONAL_LIBS))
 
