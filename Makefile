@@ -116,7 +116,7 @@ GLS_NETLIST := $(BUILD)/syn/results/asap7/cmx_dim$(GLS_DIM)/base/1_2_yosys.v
 GLS_TESTS   := gls_gemm
 ASAP7_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS    = $(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*RVT*.v) $(ASAP7_CELLS)/empty.v
-GLS_MACROS   = $(shell grep -rl --include='*.v' --include='*.sv' '^module fakeregfile_' rtl dv)
+GLS_MACROS   = $(filter rtl/cmx_regfile_model.sv rtl/fakeregfile_%,$(RTL_SRC))
 RES_GLS     := $(addprefix $(BUILD)/gls/results/,$(addsuffix .res,$(GLS_TESTS)))
 
 .PHONY: gls-cells

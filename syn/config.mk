@@ -76,7 +76,7 @@ CMX_BLOCKS_cmx_post     = cmx_post_lane
 ifneq ($(CMX_BLOCKS_$(CMX_TOP)),)
 export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-export GDS_ALLOW_EMPTY   = $(strip $(BLOCKS))
+export GDS_ALLOW_EMPTY  := $(if $(GDS_ALLOW_EMPTY),$(GDS_ALLOW_EMPTY)|)$(strip $(BLOCKS))
 export MACRO_PLACE_HALO  = 2 2
 endif
 else
