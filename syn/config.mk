@@ -14,7 +14,8 @@ CMX_BLOCK ?=
 # A block config sets CMX_BLOCK and is run by the flow below its parent, so
 # CMX_TOP still names the parent there.
 export PLATFORM      = asap7
-export VERILOG_FILES = $(addprefix $(CMX_ROOT)/,$(shell cat $(CMX_ROOT)/rtl/cmx.f))
+CMX_SOURCES         := $(addprefix $(CMX_ROOT)/,$(shell cat $(CMX_ROOT)/rtl/cmx.f))
+export VERILOG_FILES = $(CMX_SOURCES)
 export SDC_FILE      = $(CMX_ROOT)/syn/constraint.sdc
 
 cmx_unit_params = $(if $(filter cmx_rd_mux,$(1)),NumReq 2 MaxOutstanding cmx_pkg::cmx_cfg($(CMX_DIM)).rd_outstanding,Cfg cmx_pkg::cmx_cfg($(CMX_DIM)))
@@ -70,11 +71,19 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # The array and the post-processing stage place their repeated unit as a
 # macro. A block stays below M6, where its parent runs the power stripes
 # that reach the block pins.
+#
+# The parent is read without the RTL of its block, so slang elaborates the
+# instances against the liberty cell of the block. The cell has no Cfg
+# parameter, and the override is let through as a warning. With the RTL
+# read, slang keeps every parameter of the black box, and Yosys stops on
+# them.
 ifeq ($(CMX_BLOCK),)
 CMX_BLOCKS_cmx_pe_array = cmx_pe
 CMX_BLOCKS_cmx_post     = cmx_post_lane
 ifneq ($(CMX_BLOCKS_$(CMX_TOP)),)
 export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
+export VERILOG_FILES     = $(filter-out $(addprefix %/,$(addsuffix .sv,$(BLOCKS))),$(CMX_SOURCES))
+export SYNTH_SLANG_ARGS  = -Wno-undefined-param-override
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export GDS_ALLOW_EMPTY  := $(if $(GDS_ALLOW_EMPTY),$(GDS_ALLOW_EMPTY)|)$(strip $(BLOCKS))
 export MACRO_PLACE_HALO  = 2 2
