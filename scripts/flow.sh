@@ -61,7 +61,9 @@ require_line() {
 # ----------------------------------------------------------------------------
 # The synthesized netlist has an unbuffered reset tree, so recovery and
 # removal checks are left to the layout run and only data pins are timed.
-cat >"$out/sta_synth.tcl" <<'TCL'
+# Each script is written under a private name and then renamed, because
+# another flow.sh run in the same OUT may be reading it.
+cat >"$out/sta_synth.tcl.$$" <<'TCL'
 foreach lib $env(CMX_LIBS) { read_liberty $lib }
 foreach netlist $env(CMX_NETLISTS) { read_verilog $netlist }
 link_design $env(CMX_TOP)
@@ -99,7 +101,9 @@ report_checks -path_delay max -group_path_count 20 -format end
 report_checks -path_delay max -group_path_count 20 -fields {fanout} -digits 1
 TCL
 
-cat >"$out/sta_layout.tcl" <<'TCL'
+mv "$out/sta_synth.tcl.$$" "$out/sta_synth.tcl"
+
+cat >"$out/sta_layout.tcl.$$" <<'TCL'
 foreach lib $env(CMX_LIBS) { read_liberty $lib }
 read_db $env(CMX_ODB)
 read_sdc $env(CMX_SDC)
@@ -138,6 +142,7 @@ report_check_types -max_slew -max_capacitance -max_fanout
 report_checks -path_delay max -format end -group_path_count 5
 report_checks -path_delay min -format end -group_path_count 5
 TCL
+mv "$out/sta_layout.tcl.$$" "$out/sta_layout.tcl"
 
 time_netlist() {
   local name=$1 top=$2 report=$out/timing_$1.rpt key
