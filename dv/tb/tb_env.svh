@@ -847,6 +847,7 @@ class tb_env #(
   `include "tests_numeric.svh"
   `include "tests_errors.svh"
   `include "tests_cover.svh"
+  `include "tests_gls.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -915,6 +916,7 @@ class tb_env #(
       "cover_counters": test_cover_counters();
       "cover_doorbells": test_cover_doorbells();
       "cover_prefetch_hold": test_cover_prefetch_hold();
+      "gls_gemm": test_gls_gemm();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
