@@ -1,6 +1,8 @@
 // ============================================================================
 // cmx_abort_sva.sv : abort completion bound checker
 // ============================================================================
+`default_nettype none
+
 module cmx_abort_sva #(
     parameter int unsigned AcceptStall = 8,
     parameter int unsigned ReadLatency = 32,
@@ -125,3 +127,5 @@ bind cmx_top cmx_abort_sva u_abort_sva (
     .wr_req_valid  (wr_req_valid),
     .wr_req_ready  (wr_req_ready)
 );
+
+`default_nettype wire

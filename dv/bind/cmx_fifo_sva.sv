@@ -1,6 +1,8 @@
 // ============================================================================
 // cmx_fifo_sva.sv : cmx_fifo order and occupancy checker
 // ============================================================================
+`default_nettype none
+
 module cmx_fifo_sva #(
     parameter type         data_t = logic,
     parameter int unsigned Depth  = 4
@@ -82,3 +84,5 @@ bind cmx_fifo cmx_fifo_sva #(
     .pop_data  (pop_data),
     .count     (count)
 );
+
+`default_nettype wire

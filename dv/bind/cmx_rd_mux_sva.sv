@@ -1,6 +1,8 @@
 // ============================================================================
 // cmx_rd_mux_sva.sv : cmx_rd_mux routing and order checker
 // ============================================================================
+`default_nettype none
+
 module cmx_rd_mux_sva #(
     parameter int unsigned NumReq         = 2,
     parameter int unsigned MaxOutstanding = 32,
@@ -125,3 +127,5 @@ bind cmx_rd_mux cmx_rd_mux_sva #(
     .idle          (idle),
     .open_count    (open_count)
 );
+
+`default_nettype wire

@@ -1,6 +1,8 @@
 // ============================================================================
 // cmx_saturate_sva.sv : saturating counter checker and its binds
 // ============================================================================
+`default_nettype none
+
 module cmx_saturate_sva #(
     parameter int unsigned Width = 32
 ) (
@@ -128,3 +130,5 @@ bind cmx_csr cmx_saturate_sva #(
     .clear(1'b0),
     .count(counter_q[7])
 );
+
+`default_nettype wire

@@ -1,6 +1,8 @@
 // ============================================================================
 // cmx_seq_sva.sv : sequencer retirement and abort checker
 // ============================================================================
+`default_nettype none
+
 module cmx_seq_sva #(
     parameter int unsigned SlotWidth = 6
 ) (
@@ -123,3 +125,5 @@ bind cmx_seq cmx_seq_sva #(
     .entry_nan_count      (run_entry.nan_count),
     .entry_subnormal_count(run_entry.subnormal_count)
 );
+
+`default_nettype wire

@@ -1,6 +1,8 @@
 // ============================================================================
 // cmx_writer_sva.sv : result writer region and strobe checker
 // ============================================================================
+`default_nettype none
+
 module cmx_writer_sva #(
     parameter int unsigned Dim = 32
 ) (
@@ -23,7 +25,6 @@ module cmx_writer_sva #(
   import cmx_pkg::*;
 
   localparam int unsigned QueueDepth = 64;
-  localparam int unsigned MaxBeats = (Dim * 4 + BeatBytes - 1) / BeatBytes;
 
   typedef struct packed {
     logic [AddrWidth-1:0] addr;
@@ -125,3 +126,5 @@ bind cmx_writer cmx_writer_sva #(
     .wr_addr     (wr_req.addr),
     .wr_strb     (wr_req.strb)
 );
+
+`default_nettype wire

@@ -65,7 +65,6 @@ module fv_drain
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .cmd       (cmd),
       .wf_a      (wf_a),
       .wf_b      (wf_b),
       .wf_flags  (wf_flags),
@@ -95,11 +94,21 @@ module fv_drain
     else if (a_col_valid && a_col_ready) in_tile_q <= !a_col_last;
   end
 
+  // The PEs see flush three cycles late, so no column follows a flush within
+  // four cycles, as none does once the sequencer has flushed.
+  logic [2:0] since_flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_flush_q <= 3'd7;
+    else if (flush) since_flush_q <= '0;
+    else if (since_flush_q != 3'd7) since_flush_q <= since_flush_q + 1'b1;
+  end
+
   always_comb begin
     if (init_q) assume (!rst_n);
     if (rst_n && a_col_valid) begin
       assume (a_col_first == !in_tile_q);
-      assume (!flush);
+      assume (!flush && since_flush_q >= 3'd4);
     end
   end
 
@@ -108,17 +117,19 @@ module fv_drain
   // ==========================================================================
   // A shadow is live from its capture until its value has shifted into the
   // PE below or out of the bottom row.
+  localparam int unsigned GroupSize = 8;
+
   logic [Dim-1:0][Dim-1:0] live_q;
   logic [Dim-1:0][Dim-1:0] capture;
-  logic [Dim-1:0]          shift_row;
+  logic [Dim-1:0][Dim-1:0] shift;
   logic                    flush_any;
 
-  assign flush_any = flush || u_array.flush_q;
+  assign flush_any = u_array.flush_any;
 
   for (genvar row = 0; row < Dim; row++) begin : g_row
-    assign shift_row[row] = u_array.shift_row_q[row];
     for (genvar col = 0; col < Dim; col++) begin : g_col
       assign capture[row][col] = u_array.capture[row][col];
+      assign shift[row][col]   = u_array.shift_group[row][col/GroupSize];
     end
   end
 
@@ -131,7 +142,7 @@ module fv_drain
       for (int row = 0; row < Dim; row++) begin
         for (int col = 0; col < Dim; col++) begin
           if (capture[row][col]) live_q[row][col] <= 1'b1;
-          else if (shift_row[row]) live_q[row][col] <= (row == 0) ? 1'b0 : live_q[row-1][col];
+          else if (shift[row][col]) live_q[row][col] <= (row == 0) ? 1'b0 : live_q[row-1][col];
         end
       end
     end
@@ -142,13 +153,15 @@ module fv_drain
   // ==========================================================================
   for (genvar row = 0; row < Dim; row++) begin : g_check_row
     for (genvar col = 0; col < Dim; col++) begin : g_check_col
-      assert property (@(posedge clk) !rst_n || flush_any ||
-                       !capture[row][col] || (!live_q[row][col] && !shift_row[row]));
+      assert property (@(posedge clk) !rst_n || flush_any || !capture[row][col] ||
+                       (!live_q[row][col] && !shift[row][col]));
     end
   end
 
-  // A shifted bottom row always finds room in the drain FIFO
-  assert property (@(posedge clk) !rst_n || !u_array.shift_q || u_array.push_ready);
+  // Every drained row is a captured row, and it always finds room in the
+  // drain FIFO
+  assert property (@(posedge clk) !rst_n || flush_any || !u_array.push_valid ||
+                   (live_q[Dim-1] == '1 && u_array.push_ready));
 
 `ifdef FV_COVER
   cover property (@(posedge clk) rst_n && dr_valid && dr_ready && dr_last);
