@@ -521,12 +521,12 @@ the following table.
      - DIM 8
      - Bounded
      - 12 cycles
-   * - No capture overwrites a shadow that has not yet shifted on, and no
-       drained row meets a full drain FIFO
+   * - No capture overwrites a shadow that has not yet shifted on. Every
+       drained row was captured and finds room in the drain FIFO
      - ``cmx_feed`` with ``cmx_pe_array``
      - DIM 8
-     - PDR
-     - unbounded
+     - Bounded
+     - 30 cycles
 
 The sequencer proofs replace ``cmx_desc_check`` by its five-stage timing
 with a free verdict. The idle reports of the read ports and the writer, the
@@ -549,7 +549,10 @@ from validation. The writer proof is bounded because its address path did
 not close by induction or PDR within the time limit.
 
 The drain proof sets operand data to zero and drops the accumulators, which
-do not reach the drain control. The counter proof cuts the per-row
+do not reach the drain control. No column follows a flush within four
+cycles, because the PEs see the flush three cycles late. The drain proof is
+bounded because PDR did not close on the distributed drain control within
+the time limit. The counter proof cuts the per-row
 saturation tally of ``cmx_post`` to a free value.
 
 Each property is also written as a concurrent assertion in a checker under

@@ -2,10 +2,11 @@
 # drain_credit.sby : no capture overwrites a shadow still draining, DIM 8
 # ============================================================================
 [options]
-mode prove
+mode bmc
+depth 30
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -f rtl/cmx.f fv_drain.sv --top fv_drain
