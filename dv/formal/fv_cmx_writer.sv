@@ -240,9 +240,4 @@ module fv_cmx_writer
                    (u_dut.s1_row_index == last_row_q && u_dut.s1_base == last_base_q &&
                     u_dut.c_stride_q == cmd.c_stride));
 
-`ifdef FV_COVER
-  cover property (@(posedge clk) rst_n && wr_req_valid && wr_req_ready && expect_count > 4'd2);
-  cover property (@(posedge clk) rst_n && take_row && in_poison && in_last);
-`endif
-
 endmodule

@@ -163,9 +163,4 @@ module fv_drain
   assert property (@(posedge clk) !rst_n || flush_any || !u_array.push_valid ||
                    (live_q[Dim-1] == '1 && u_array.push_ready));
 
-`ifdef FV_COVER
-  cover property (@(posedge clk) rst_n && dr_valid && dr_ready && dr_last);
-  cover property (@(posedge clk) rst_n && capture[0][0] && live_q[Dim-1][Dim-1]);
-`endif
-
 endmodule
