@@ -242,11 +242,11 @@ task automatic test_cover_abort();
   end
   vif.rd_latency = 4;
 
-  // the engine runs normally afterwards
+  // the engine runs normally afterwards, and only this command must complete
   desc = make_gemm(Dim + 1, Dim + 1, 33);
   cover_submit(desc);
   wait_retired();
-  cover_declare();
+  declare_checked(1, 0);
 endtask
 
 // ============================================================================
