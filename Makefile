@@ -143,11 +143,12 @@ gls-cells:
 	  { echo "no ASAP7 cell models in '$(ASAP7_CELLS)', FLOW_HOME must hold the OpenROAD flow"; exit 1; }
 
 # The netlist replaces the RTL of cmx_top and has no Dim parameter, so the
-# testbench override of it is let through with -Wno-PINNOTFOUND.
+# testbench override of it is let through with -Wno-PINNOTFOUND. CMX_NETLIST
+# leaves out the coverage monitor, which reads internal nets.
 $(BUILD)/gls/Vtb_top: $(GLS_NETLIST) $(TB_SRC) $(TB_INC) $(MODEL) $(MODEL_H) | gls-cells
 	@mkdir -p $(@D)
 	@echo "build tb_top on the Dim=$(GLS_DIM) netlist"
-	@$(VERILATOR) $(TB_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -GDim=$(GLS_DIM) --top-module tb_top \
+	@$(VERILATOR) $(TB_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN +define+CMX_NETLIST -GDim=$(GLS_DIM) --top-module tb_top \
 	  --Mdir $(@D)/obj -o $(CURDIR)/$@ rtl/cmx_pkg.sv $(TB_SRC) $(MODEL) $(GLS_NETLIST) $(GLS_CELLS) \
 	  $(GLS_MACROS) > $(@D)/build.log 2>&1 || { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 

@@ -66,9 +66,9 @@ endif
 # fakeregfile_32x46). The synthesis front end takes each macro named in
 # ADDITIONAL_LIBS as a black box and ignores its simulation model. The
 # operand slots of cmx_stage_a give up one byte column across all rows each
-# cycle and cannot be a RAM, so they stay flops. At 3 x 8,192 bits (Dim 32)
-# they are the largest inferred memory, and the limit is set to them so that
-# any larger array stops synthesis.
+# cycle and cannot be a RAM, so they stay flops. At 32,768 bits (Dim 32,
+# four words of 8,192 bits) they are the largest inferred memory, and the
+# limit is set to them so that any larger array stops synthesis.
 export ADDITIONAL_LEFS       = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
                                $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
                                $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
@@ -77,7 +77,7 @@ export ADDITIONAL_LIBS       = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
                                $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO      = 2 2
 export GDS_ALLOW_EMPTY       = fake.*
-export SYNTH_MEMORY_MAX_BITS = 24576
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # ----------------------------------------------------------------------------
 # Hardened blocks
