@@ -143,12 +143,14 @@ gls-cells:
 	  { echo "no ASAP7 cell models in '$(ASAP7_CELLS)', FLOW_HOME must hold the OpenROAD flow"; exit 1; }
 
 # The netlist replaces the RTL of cmx_top and has no Dim parameter, so the
-# testbench override of it is let through with -Wno-PINNOTFOUND.
+# testbench override of it is let through with -Wno-PINNOTFOUND. GLS leaves
+# out coverage, whose module reads internal nets of the RTL.
 $(BUILD)/gls/Vtb_top: $(GLS_NETLIST) $(TB_SRC) $(TB_INC) $(MODEL) $(MODEL_H) | gls-cells
 	@mkdir -p $(@D)
 	@echo "build tb_top on the Dim=$(GLS_DIM) netlist"
-	@$(VERILATOR) $(TB_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -GDim=$(GLS_DIM) --top-module tb_top \
-	  --Mdir $(@D)/obj -o $(CURDIR)/$@ rtl/cmx_pkg.sv $(TB_SRC) $(MODEL) $(GLS_NETLIST) $(GLS_CELLS) \
+	@$(VERILATOR) $(filter-out $(COV_FLAGS),$(TB_VFLAGS)) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -DGLS -GDim=$(GLS_DIM) \
+	  --top-module tb_top --Mdir $(@D)/obj -o $(CURDIR)/$@ rtl/cmx_pkg.sv $(filter-out %/tb_coverage.sv,$(TB_SRC)) \
+	  $(MODEL) $(GLS_NETLIST) $(GLS_CELLS) \
 	  $(GLS_MACROS) > $(@D)/build.log 2>&1 || { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 
 $(BUILD)/gls/results/%.res: $(BUILD)/gls/Vtb_top tb-force

@@ -134,6 +134,8 @@ module tb_top;
       .wr_req        (ifc.wr_req)
   );
 
+  // The gate-level netlist has none of the internal nets that coverage reads
+`ifndef GLS
   tb_coverage #(
       .Dim(Dim)
   ) coverage (
@@ -155,6 +157,7 @@ module tb_top;
       .cmd           (dut.cmd),
       .cmd_start     (dut.cmd_start)
   );
+`endif
 
   // ==========================================================================
   // Monitors and main sequence
