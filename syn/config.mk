@@ -86,6 +86,11 @@ export SYNTH_MEMORY_MAX_BITS = 24576
 # macro. A block stays below M6, where its parent runs the power stripes
 # that reach the block pins.
 #
+# CTS of a parent ignores the clock insertion delay inside its blocks. With
+# it, CTS delays the register tree of cmx_post by about 475 ps to match the
+# blocks, every path from an input port then fails hold, and hold repair
+# stops at its buffer limit.
+#
 # The parent is read without the RTL of its block, so slang elaborates the
 # instances against the liberty cell of the block. The cell has no Cfg
 # parameter, and the override is let through as a warning. With the RTL
@@ -99,6 +104,7 @@ export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
 export VERILOG_FILES     = $(filter-out $(addprefix %/,$(addsuffix .sv,$(BLOCKS))),$(CMX_SOURCES))
 export SYNTH_SLANG_ARGS  = -Wno-undefined-param-override
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export CTS_ARGS          = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 export GDS_ALLOW_EMPTY  := $(if $(GDS_ALLOW_EMPTY),$(GDS_ALLOW_EMPTY)|)$(strip $(BLOCKS))
 endif
 else
