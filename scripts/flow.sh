@@ -241,15 +241,24 @@ pnr_unit() {
     results=$(results "$block_nickname")
     echo "flow.sh: place and route block $block of $unit, log $out/make_pnr_${unit}_$block.log"
     orfs DESIGN_CONFIG="$root/syn/$block/config.mk" CMX_TOP="$unit" CMX_DIM=$layout_dim NUM_CORES="$cores" \
-      generate_abstract >"$out/make_pnr_${unit}_$block.log" 2>&1 ||
+      finish >"$out/make_pnr_${unit}_$block.log" 2>&1 ||
       fail "layout of block $block of $unit failed, see $out/make_pnr_${unit}_$block.log"
-    for file in "$results/$block.lef" "$results/${block}_WC.lib" "$results/${block}_BC.lib"; do
+
+    # The abstract target always rewrites the models, which would start the
+    # parent again from synthesis, so it runs only after a new layout.
+    if [[ ! -s $results/$block.lef || $results/6_final.odb -nt $results/$block.lef ]]; then
+      orfs DESIGN_CONFIG="$root/syn/$block/config.mk" CMX_TOP="$unit" CMX_DIM=$layout_dim NUM_CORES="$cores" \
+        generate_abstract >>"$out/make_pnr_${unit}_$block.log" 2>&1 ||
+        fail "abstract of block $block of $unit failed, see $out/make_pnr_${unit}_$block.log"
+
+      # The parent lists the block model under its typical name and reads
+      # it for synthesis only, where the slow model is the one to use.
+      cp -p "$results/${block}_WC.lib" "$results/${block}_typ.lib"
+    fi
+    for file in "$results/$block.lef" "$results/${block}_WC.lib" "$results/${block}_BC.lib" \
+      "$results/${block}_typ.lib"; do
       require "$file"
     done
-
-    # The parent lists the block model under its typical name and reads it
-    # for synthesis only, where the slow model is the one to use.
-    cp -p "$results/${block}_WC.lib" "$results/${block}_typ.lib"
     check_layout "$unit.$block" "$block_nickname" DESIGN_CONFIG="$root/syn/$block/config.mk" CMX_TOP="$unit" \
       CMX_DIM=$layout_dim
   done
