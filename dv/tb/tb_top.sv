@@ -134,8 +134,8 @@ module tb_top;
       .wr_req        (ifc.wr_req)
   );
 
-  // The coverage monitor reads internal nets, which a netlist does not have
-`ifndef CMX_NETLIST
+  // The gate-level netlist has none of the internal nets that coverage reads
+`ifndef GLS
   tb_coverage #(
       .Dim(Dim)
   ) coverage (
