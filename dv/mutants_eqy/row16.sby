@@ -193,8 +193,10 @@ module miter
       end
     end
 
+    // The read data is defined only in the cycle after a read
     always_comb begin
-      assert (u_gold.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.rdata_out ==
+      assert (!u_gold.u_row_fifo.read_pending ||
+              u_gold.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.rdata_out ==
               u_gate.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.rdata_out);
       for (int i = 0; i < FifoDepth; i++) begin
         assert (u_gold.u_row_fifo.u_ram.g_macro.g_column[c].g_32x46.u_macro.u_model.mem[i] ==
