@@ -39,6 +39,9 @@ through a 64-entry command ring and a 32-bit AXI4-Lite register slave.
   BF16 or FP32 with saturation counts.
 - Read errors suppress only the tiles they touch, abort returns to idle within
   a bounded time, and reset is synchronized on release.
+- Control that reaches every PE, lane or byte lane is distributed through
+  registered copies of bounded load, and the status table and the DIM 32 B
+  row FIFO sit on ASAP7 register-file macros.
 
 The external behaviour is specified in `doc/interface.rst`, the unit
 contracts in `doc/microarchitecture.rst`, and the review findings with the
@@ -50,46 +53,63 @@ tests that cover them in `doc/design_review.rst`. Software uses
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL, file list `cmx.f`, Verilator waivers `lint.vlt` |
-| `dv/` | Testbench (`tb/`), tests (`tests/`), unit testbenches (`unit/`), C reference model (`model/`), NumPy and FP8 checkers (`py/`), mutant table |
+| `dv/` | Testbench (`tb/`), tests (`tests/`), unit testbenches (`unit/`), C reference model (`model/`), NumPy and FP8 checkers (`py/`), formal harnesses (`formal/`) and their simulation checkers (`bind/`), netlist X check (`gls/`), coverage exclusions, mutant table |
 | `doc/` | Specification, microarchitecture, design review |
-| `syn/` | ASAP7 flow configuration and constraints |
+| `syn/` | ASAP7 flow configuration, block configurations and constraints |
 | `sw/` | Register header |
-| `scripts/` | Mutant and flow scripts |
+| `scripts/` | Mutant, coverage report, flow and layout report scripts |
 
 ## Use
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11
-with NumPy, and for `make synth` and `make pnr` the OpenROAD flow with ASAP7.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
+with Yices and the ABC PDR engine, Python 3.11 with NumPy and ml-dtypes, and
+for the implementation targets the OpenROAD flow with ASAP7 and Icarus
+Verilog. `.ci/run` installs the Debian packages it needs when they are
+missing and the Python packages into a virtual environment under `build/`.
 
 | Command | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the DIM 32 and DIM 8 builds |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Unit testbenches, model self-test and the top-level suite at DIM 8 and a DIM 32 subset |
-| `make test-util` | Utilization targets at DIM 32 |
+| `make test` | Unit testbenches, model self-test, the top-level suite at DIM 8 and a DIM 32 subset with the utilization targets, all with coverage collection |
+| `make coverage` | Line, branch and functional coverage merged from the `make test` runs |
+| `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | Deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
-| `make synth`, `make pnr` | ASAP7 synthesis and timing (DIM 8 flat, DIM 32 hierarchical), and layout of `cmx_pe` and `cmx_post_lane` (outside CI) |
+| `make test-util` | The two utilization tests alone |
+| `make synth` | ASAP7 synthesis and slow-corner timing of DIM 8 flat and DIM 32 bottom up (outside CI) |
+| `make pnr` | Layout of every DIM 8 unit, with `cmx_pe` and `cmx_post_lane` hardened as blocks (outside CI) |
+| `make gls`, `make xcheck` | The DIM 8 netlist of `make synth` in one top-level test in Verilator, and from X in Icarus (outside CI) |
 
-The test command is `make test`. CI runs `.ci/run`.
+The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
+`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`.
 
 ## Measured results
 
-The figures below were measured with the make target named in each row.
+The figures below were measured with the make target named in each row. The
+CI figures come from one `.ci/run` on a clean clone of revision be3f522,
+which took 48 minutes on a loaded eight-core machine and failed only at the
+equivalence proof of mutant row 16 (see Verification).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| MAC utilization, two INT8 GEMMs M = N = 256, K = 1,024, DIM 32, stall-free | at least 90% | 99.70% | `make test-util` (`util`) |
-| The same with 20% random read stalls | at least 70% | 79.27% | `make test-util` (`util_stall`) |
+| MAC utilization, two INT8 GEMMs M = N = 256, K = 1,024, DIM 32, stall-free | at least 90% | 99.70% | `make test` (`util`) |
+| The same with 20% random read stalls | at least 70% | 79.27% | `make test` (`util_stall`) |
 | Malformed descriptor, empty ring, doorbell to status | at most 16 cycles | 16 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Malformed descriptor behind a running command | at most 16 cycles | at most 3 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Abort to `ABORT_DONE` under traffic | at most 300 cycles | at most 14 cycles | `make test` (`abort_sweep`) |
-| Top-level, unit and model tests | all pass | 95 passed, 0 failed | `make test` |
-| DIM 8 synthesis, slow corner, 400 MHz | no negative slack | 364,871 cells, 48,317 um2, worst slack +266.5 ps | `make synth` |
-| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,083,825 cells, 390,604 um2, worst slack -28,234 ps (unbuffered broadcast nets) | `make synth` |
-| `cmx_pe` layout, WC and BC | routed, no DRC, no negative slack | 2,591 cells, setup +1,056 ps, hold +25.9 ps | `make pnr` |
-| `cmx_post_lane` layout, WC and BC | routed, no DRC, no negative slack | 12,275 cells, setup +444.7 ps, hold +34.4 ps | `make pnr` |
+| Top-level, unit and model tests | all pass | 109 passed, 0 failed | `make test` |
+| Line coverage of the RTL (Verilator line points) | at least 90% | 440 of 443, 99.3% | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 473 of 474, 99.8% | `make coverage` |
+| Functional cover points of the test plan | every bin | 168 of 168 bins | `make coverage` |
+| Formal proofs | all pass | 8 passed, 0 failed | `make formal` |
+| Deliberate test bugs (mutants) | every one caught, proved equivalent or waived | 24 caught, 4 proved equivalent (row 16 in a rerun of its proof), 2 waived | `make mutants` |
+| DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 328,039 cells, 43,796 um2, worst slack +153.7 ps | `make synth` (revision 26cc1cb) |
+| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,156,214 cells, 400,627 um2, worst slack +408.6 ps | `make synth` (revision de67054, before the post-processing change) |
+| DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlists of revisions 50b68ac and 26cc1cb) |
+| DIM 8 unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | passed for `cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq` and the `cmx_post_lane` block, the other units not finished | `make pnr` (revisions in `syn/README.rst`) |
 
-`syn/README.rst` gives the synthesis and layout figures in full.
+`syn/README.rst` gives the synthesis and layout figures in full, and the
+formal proofs are listed in section 11 of `doc/microarchitecture.rst`.
 
 ## Verification
 
@@ -97,8 +117,10 @@ The testbench (`dv/tb`) drives the ring and the registers, serves both read
 ports from a scratchpad model with random stalls and injected read errors,
 applies random write backpressure, and checks every status entry and every
 written byte against the C reference model (`dv/model`) over DPI-C. Tests
-start from random initial state with assertions on. The PE array and the
-post-processing lane have unit testbenches of their own (`dv/unit`).
+start from random initial state with assertions on. The PE array (with its
+drain under backpressure and flush), the post-processing lane, the RAM-backed
+row FIFO and the status table have unit testbenches of their own
+(`dv/unit`).
 
 Two independent checkers then read the trace of each run. NumPy
 (`dv/py/check_int.py`) recomputes the commands with integer inputs and an
@@ -113,19 +135,49 @@ finds fewer commands than declared, or when the trace holds no declaration
 or more than one. Random tests count the commands they stage, and tests that
 abort declare only the commands that must complete.
 
+Every `make test` run writes its own Verilator coverage file, and
+`make coverage` merges them (`scripts/coverage_report.py`). Line and branch
+figures count Verilator's line and branch points in `rtl/`, with the
+exclusions and their reasons in `dv/coverage_waivers.txt`. The functional
+cover points of the test plan sit in `dv/tb/tb_coverage.sv`. The report names
+every unhit point and fails on an unhit bin or on lines or branches below
+90%.
+
+`make formal` proves, at small sizes, that `cmx_fifo` and `cmx_rd_mux` lose,
+duplicate and reorder nothing, that the sequencer retires every accepted
+command once with one status entry and presents no request after
+`ABORT_DONE`, that `ABORT_DONE` follows an abort within a bound, that each
+saturating counter stops at its maximum, that the writer writes only the
+valid rows and bytes of clean tiles at their own addresses, and that the
+drain credit never lets a capture overwrite a shadow being drained. Each
+property is also a concurrent assertion in `dv/bind`, which every simulation
+build compiles.
+
 The mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, one line
 each, drawn across the units. `make mutants` applies each to a copy and runs
-its test: 24 are caught by a test, 4 are proved equivalent to the design
-(`dv/mutants_eqy`), and 2 are waived with the reason given in the table.
+its test. In the last full run 24 were caught by a test, 3 were proved
+equivalent to the design (`dv/mutants_eqy`), and 2 are waived with the
+reason given in the table. The proof of row 16 came back undecided in that
+run, because the register-file model now returns X outside the cycle after
+a read, and passes since its miter holds the read data equal only in that
+cycle.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| DIM 32 at 400 MHz | Not met yet. Hierarchical synthesis of DIM 32 (`make synth`) shows the per-row broadcast registers of `cmx_pe_array` (flush, input format, drain shift) merged into single flops that drive all 1,024 PEs, which fails setup before buffering. The RTL fix is not made yet. A flat DIM 32 run was stopped after 60 minutes. |
-| Layout of the other units | `make pnr` lays out `cmx_pe` and `cmx_post_lane` only. DIM 8 is about 365,000 cells, past what the flow routes here, and the other units are not laid out yet. |
-| Gate-level netlist simulation | No synthesized netlist has been simulated |
-| Coverage and formal targets | Not built yet |
-| X check of the netlist in Icarus | Not run yet |
-| Counter saturation at 2^32 | Checked by assertions only, because no test reaches 2^32 events |
+| Layout of the DIM 8 units | `make pnr` passed for `cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq` and the `cmx_post_lane` block of `cmx_post`, each in a subset run. The layouts of `cmx_stage_a`, `cmx_stage_b`, `cmx_feed`, `cmx_desc_check`, `cmx_pe`, `cmx_pe_array`, `cmx_post`, `cmx_post_lane` and `cmx_writer` had not finished, and no single `make pnr` over every unit has completed. |
+| `cmx_post` layout | The first run failed hold after CTS. CTS delayed the register clock by about 475 ps to match the clock insertion delay inside the hardened lanes, every input-to-register path then missed hold, and hold repair stopped at its buffer limit. The parent now runs CTS with `-no_insertion_delay`, and that run had not finished. `cmx_pe_array` places its PEs the same way and is likely to meet the same problem. |
+| DIM 32 synthesis with both control changes | `make synth` timed DIM 32 with no negative slack on a revision that held the PE array change only. Its run on a revision that also holds the post-processing and writer change was not completed. |
+| Layout of DIM 32 and of `cmx_top` | Neither is placed or routed, so the slack of the distributed control after buffering is known from synthesis only |
+| `make gls` | Not completed. The Verilator build of the DIM 8 netlist was stopped twice before it finished. `make xcheck` passed. |
+| Register-file write mask | `wmask_in` of the macros is taken as active high and tied to all ones. The liberty view does not state its polarity. |
+| Flush to wavefront gap | The PEs see flush three cycles late, so no wavefront may reach the array in the three cycles after a flush. The sequencer cannot start a command that soon after an abort, and an assertion and the drain proof check it, but `cmx_feed` does not enforce it. |
+| Controls not bounded by construction | The writer's input-stage load (`take_row`) and row load, and the parameter set select of `cmx_post`, reach their loads through the buffering of synthesis. They time with margin at DIM 32. |
+| Bounded proofs | The writer proof is bounded at 12 cycles and the drain credit proof at 30. The abort bound proof assumes a port drain time of 90 cycles that is argued, not proved. The writer proof checks the address formula and its operands, and containment in the output region is checked in simulation only. |
+| Unhit coverage points | A per-command saturation count reaching 2^32 (`cmx_post`) is not reachable in simulation and is covered by the counter proof. Two `default` arms of sequencer state cases and the same-cycle read and write arm of the register-file model are not reached. |
+| Coverage sampling | Read-error positions are classified for GEMM tiles only. The status-table read that meets a status write in one cycle is reached only by the unit test `tb_cmx_csr_table`. |
+| Checker declarations | Tests that abort or reset declare the commands that must complete, so their checker counts are lower bounds |
 | Mutant rows 8 and 24 | Waived as equivalent without a proof (reasons in `dv/mutants.tsv`) |
+| Specification gaps | A reading of `doc/interface.rst` from the verification side found places that give no outcome: a read response with no request open, unaligned AXI4-Lite addresses, a register read in the cycle hardware updates it, `RING_HEAD` reads against hardware advances, overlaps among A, B, P and the ring, counts of a poisoned tile, the cycle in which counters update, a slot rewritten while enabled, an `ENABLE` write in the cycle `ABORT_DONE` is set, and the end point of the 16-cycle budget. They are not settled yet. |
+| CI time | `.ci/run` took 48 minutes on an eight-core machine that was running layouts beside it (174 CPU minutes), against an aim of half an hour, and it was not timed on a two-core machine. The 30 mutant builds and the DIM 32 builds take most of it. |
