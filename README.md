@@ -143,7 +143,8 @@ cover points of the test plan sit in `dv/tb/tb_coverage.sv`. The report names
 every unhit point and fails on an unhit bin or on lines or branches below
 90%.
 
-`make formal` proves, at small sizes, that `cmx_fifo` and `cmx_rd_mux` lose,
+`make formal` proves, at small sizes and for the writer and drain properties
+only up to a stated depth, that `cmx_fifo` and `cmx_rd_mux` lose,
 duplicate and reorder nothing, that the sequencer retires every accepted
 command once with one status entry and presents no request after
 `ABORT_DONE`, that `ABORT_DONE` follows an abort within a bound, that each
