@@ -104,7 +104,7 @@ equivalence proof of mutant row 16 (see Verification).
 | Formal proofs | all pass | 8 passed, 0 failed | `make formal` |
 | Deliberate test bugs (mutants) | every one caught, proved equivalent or waived | 24 caught, 4 proved equivalent (row 16 in a rerun of its proof), 2 waived | `make mutants` |
 | DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 328,039 cells, 43,796 um2, worst slack +153.7 ps | `make synth` (revision 26cc1cb) |
-| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,156,214 cells, 400,627 um2, worst slack +408.6 ps | `make synth` (revision de67054, before the post-processing change) |
+| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,070,384 cells, 389,813 um2, worst slack +556.6 ps | `make synth` (revision 5196841) |
 | DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlists of revisions 50b68ac and 26cc1cb) |
 | DIM 8 unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | passed for `cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq` and the `cmx_post_lane` block, the other units not finished | `make pnr` (revisions in `syn/README.rst`) |
 
@@ -169,7 +169,6 @@ cycle.
 | --- | --- |
 | Layout of the DIM 8 units | `make pnr` passed for `cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq` and the `cmx_post_lane` block of `cmx_post`, each in a subset run. The layouts of `cmx_stage_a`, `cmx_stage_b`, `cmx_feed`, `cmx_desc_check`, `cmx_pe`, `cmx_pe_array`, `cmx_post`, `cmx_post_lane` and `cmx_writer` had not finished, and no single `make pnr` over every unit has completed. |
 | `cmx_post` layout | The first run failed hold after CTS. CTS delayed the register clock by about 475 ps to match the clock insertion delay inside the hardened lanes, every input-to-register path then missed hold, and hold repair stopped at its buffer limit. The parent now runs CTS with `-no_insertion_delay`, and that run had not finished. `cmx_pe_array` places its PEs the same way and is likely to meet the same problem. |
-| DIM 32 synthesis with both control changes | `make synth` timed DIM 32 with no negative slack on a revision that held the PE array change only. Its run on a revision that also holds the post-processing and writer change was not completed. |
 | Layout of DIM 32 and of `cmx_top` | Neither is placed or routed, so the slack of the distributed control after buffering is known from synthesis only |
 | `make gls` | Not completed. The Verilator build of the DIM 8 netlist was stopped twice before it finished. `make xcheck` passed. |
 | Register-file write mask | `wmask_in` of the macros is taken as active high and tied to all ones. The liberty view does not state its polarity. |
