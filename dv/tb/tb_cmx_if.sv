@@ -42,6 +42,8 @@ interface tb_cmx_if;
   logic                   hold_a;
   logic                   hold_b;
   logic                   hold_wr;
+  logic                   extra_a;
+  logic                   extra_b;
   int unsigned            write_limit;
 
   // scratchpad statistics
@@ -50,6 +52,8 @@ interface tb_cmx_if;
   int unsigned            open_a;
   int unsigned            open_b;
   int unsigned            writes;
+  int unsigned            extras_a;
+  int unsigned            extras_b;
 
   // counter deposits
   logic                   deposit_valid;

@@ -530,12 +530,9 @@ module tb_coverage
       end
       if (retire) for (int i = 0; i < NumCounters; i++) retired_since[i] = 1;
 
-      // read requests and responses, in order per port
-      if (ifc.rd_a_req_valid && ifc.rd_a_req_ready) begin
-        queue_a.push_back(ifc.rd_a_req.addr);
-        if (in_ring(ifc.rd_a_req.addr)) desc_open++;
-      end
-      if (ifc.rd_b_req_valid && ifc.rd_b_req_ready) queue_b.push_back(ifc.rd_b_req.addr);
+      // read responses, then requests, in order per port. A read accepted in
+      // this cycle cannot be answered in it, so a response seen with the queue
+      // empty is one that the engine ignores.
       if (cmd_start) begin
         a_count = 0;
         b_count = 0;
@@ -584,6 +581,12 @@ module tb_coverage
         end
         b_count++;
       end
+
+      if (ifc.rd_a_req_valid && ifc.rd_a_req_ready) begin
+        queue_a.push_back(ifc.rd_a_req.addr);
+        if (in_ring(ifc.rd_a_req.addr)) desc_open++;
+      end
+      if (ifc.rd_b_req_valid && ifc.rd_b_req_ready) queue_b.push_back(ifc.rd_b_req.addr);
 
       // started and retiring flags for the abort state
       if (!seq_busy || retire) started = 0;

@@ -378,6 +378,16 @@ class tb_env #(
   longint unsigned last_write_cycle;
   int unsigned     desc_reads       [RingSlots];
 
+  // Accepted writes, kept while a test asks for them
+  typedef struct {
+    longint unsigned cycle;
+    logic [15:0]     addr;
+    logic [31:0]     strb;
+  } write_seen_t;
+
+  bit              write_logging;
+  write_seen_t     write_log        [$];
+
   function automatic bit in_ring(input logic [15:0] addr);
     return addr >= ring_base && 32'(addr) < 32'(ring_base) + RingSlots;
   endfunction
@@ -392,6 +402,7 @@ class tb_env #(
            "write to 0x%04x strobe %08x is not a result byte of slot %0d", addr, strb, owner));
     end
     last_write_cycle = vif.cycle;
+    if (write_logging) write_log.push_back('{cycle: vif.cycle, addr: addr, strb: strb});
   endfunction
 
   // Called at every clock edge with the values of the cycle that ends. The
@@ -848,6 +859,7 @@ class tb_env #(
   `include "tests_errors.svh"
   `include "tests_cover.svh"
   `include "tests_gls.svh"
+  `include "tests_spec_data.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -917,6 +929,11 @@ class tb_env #(
       "cover_doorbells": test_cover_doorbells();
       "cover_prefetch_hold": test_cover_prefetch_hold();
       "gls_gemm": test_gls_gemm();
+      "rd_extra_rsp": test_rd_extra_rsp();
+      "chain_reads": test_chain_reads();
+      "write_order": test_write_order();
+      "overlap_inputs": test_overlap_inputs();
+      "poison_counts": test_poison_counts();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -980,6 +997,8 @@ class tb_env #(
     vif.hold_a        = 1'b0;
     vif.hold_b        = 1'b0;
     vif.hold_wr       = 1'b0;
+    vif.extra_a       = 1'b0;
+    vif.extra_b       = 1'b0;
     vif.write_limit   = '1;
     vif.deposit_valid = 1'b0;
     vif.stall_a_pct   = 0;
@@ -1012,6 +1031,7 @@ class tb_env #(
     staged_fp8        = 0;
     reset_epoch       = 0;
     last_write_cycle  = 0;
+    write_logging     = 0;
     for (int slot = 0; slot < int'(RingSlots); slot++) begin
       exec_done[slot]     = 0;
       entry_pending[slot] = 0;

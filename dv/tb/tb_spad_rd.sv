@@ -11,6 +11,7 @@ module tb_spad_rd
     input  int unsigned latency,
     input  int unsigned stall_pct,
     input  logic        hold,
+    input  logic        extra,
     // port
     input  logic        req_valid,
     output logic        req_ready,
@@ -19,7 +20,8 @@ module tb_spad_rd
     output cmx_rd_rsp_t rsp,
     // statistics
     output int unsigned accepted,
-    output int unsigned open_reads
+    output int unsigned open_reads,
+    output int unsigned extras
 );
 
   // Consecutive random stalls stop at seven, which keeps the abort bound of
@@ -44,6 +46,7 @@ module tb_spad_rd
       rsp        <= '0;
       accepted   <= 0;
       open_reads <= 0;
+      extras     <= 0;
       stall_run  <= 0;
       last_due = 0;
       now      = 0;
@@ -74,6 +77,11 @@ module tb_spad_rd
         rsp       <= pending[0].rsp;
         pending.pop_front();
         open_next--;
+      end else if (extra && pending.size() == 0) begin
+        // a response with no read open, which the engine must ignore
+        rsp_valid <= 1'b1;
+        rsp       <= '{err: 1'($urandom), data: random_beat()};
+        extras    <= extras + 1;
       end else begin
         rsp_valid <= 1'b0;
         rsp       <= '{err: 1'($urandom), data: random_beat()};

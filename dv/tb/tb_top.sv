@@ -82,13 +82,15 @@ module tb_top;
       .latency   (ifc.rd_latency),
       .stall_pct (ifc.stall_a_pct),
       .hold      (ifc.hold_a),
+      .extra     (ifc.extra_a),
       .req_valid (ifc.rd_a_req_valid),
       .req_ready (ifc.rd_a_req_ready),
       .req       (ifc.rd_a_req),
       .rsp_valid (rd_a_rsp_valid),
       .rsp       (rd_a_rsp),
       .accepted  (ifc.reads_a),
-      .open_reads(ifc.open_a)
+      .open_reads(ifc.open_a),
+      .extras    (ifc.extras_a)
   );
 
   tb_spad_rd spad_b (
@@ -97,13 +99,15 @@ module tb_top;
       .latency   (ifc.rd_latency),
       .stall_pct (ifc.stall_b_pct),
       .hold      (ifc.hold_b),
+      .extra     (ifc.extra_b),
       .req_valid (ifc.rd_b_req_valid),
       .req_ready (ifc.rd_b_req_ready),
       .req       (ifc.rd_b_req),
       .rsp_valid (rd_b_rsp_valid),
       .rsp       (rd_b_rsp),
       .accepted  (ifc.reads_b),
-      .open_reads(ifc.open_b)
+      .open_reads(ifc.open_b),
+      .extras    (ifc.extras_b)
   );
 
   tb_spad_wr spad_wr (
