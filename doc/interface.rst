@@ -23,8 +23,11 @@ conversion to INT8, E4M3, BF16 or FP32.
 
 DIM is 32 in the product configuration and 8 in the layout configuration.
 The ports, registers, descriptor and memory layouts are identical for both.
-DIM changes only throughput, the ``CONFIG`` register and the ``in_place``
-rule of section 6.4.
+DIM sets the tile size of section 5.3, and with it the order of the writes,
+the tiles that a read error suppresses, the NaN and subnormal counts of
+section 7.3 and ``CNT_WAVEFRONTS``. It also sets ``CONFIG`` and the
+``in_place`` rule of section 6.4. The results of a command that retires
+with ``OK`` do not depend on DIM.
 
 2 Ports
 =======
@@ -86,7 +89,134 @@ packed structs defined in ``cmx_pkg`` and passed as type parameters.
      - Write port (16-bit beat address, 32 byte strobes, 256-bit data)
 
 The single parameter of ``cmx_top`` that a user sets is ``Dim`` (8, 16 or
-32).
+32). The payload types are type parameters whose defaults are the packed
+structs of ``cmx_pkg``. A replacement type must have the same fields, with
+the same names, widths and order. The first field of a packed struct holds
+its most significant bits.
+
+The scratchpad payloads hold the fields in the following table.
+
+.. list-table:: Scratchpad port payloads
+   :header-rows: 1
+   :widths: 18 12 12 58
+
+   * - Struct
+     - Field
+     - Bits
+     - Meaning
+   * - ``cmx_rd_req_t``
+     - ``addr``
+     - 15:0
+     - Beat address
+   * - ``cmx_rd_rsp_t``
+     - ``err``
+     - 256
+     - Read error. The data is undefined when it is set.
+   * - ``cmx_rd_rsp_t``
+     - ``data``
+     - 255:0
+     - Beat data
+   * - ``cmx_wr_req_t``
+     - ``addr``
+     - 303:288
+     - Beat address
+   * - ``cmx_wr_req_t``
+     - ``strb``
+     - 287:256
+     - Byte strobes, bit y for byte y
+   * - ``cmx_wr_req_t``
+     - ``data``
+     - 255:0
+     - Beat data
+
+The AXI4-Lite payloads hold the AXI4-Lite channel signals of the same
+names, as listed in the following table. ``cmx_axil_req_t`` is driven by
+the master and ``cmx_axil_rsp_t`` by the engine.
+
+.. list-table:: AXI4-Lite payloads
+   :header-rows: 1
+   :widths: 18 14 12 56
+
+   * - Struct
+     - Field
+     - Bits
+     - Meaning
+   * - ``cmx_axil_req_t``
+     - ``aw_addr``
+     - 70:59
+     - Write address
+   * - ``cmx_axil_req_t``
+     - ``aw_prot``
+     - 58:56
+     - Write protection type
+   * - ``cmx_axil_req_t``
+     - ``aw_valid``
+     - 55
+     - Write address valid
+   * - ``cmx_axil_req_t``
+     - ``w_data``
+     - 54:23
+     - Write data
+   * - ``cmx_axil_req_t``
+     - ``w_strb``
+     - 22:19
+     - Write strobes
+   * - ``cmx_axil_req_t``
+     - ``w_valid``
+     - 18
+     - Write data valid
+   * - ``cmx_axil_req_t``
+     - ``b_ready``
+     - 17
+     - Write response ready
+   * - ``cmx_axil_req_t``
+     - ``ar_addr``
+     - 16:5
+     - Read address
+   * - ``cmx_axil_req_t``
+     - ``ar_prot``
+     - 4:2
+     - Read protection type
+   * - ``cmx_axil_req_t``
+     - ``ar_valid``
+     - 1
+     - Read address valid
+   * - ``cmx_axil_req_t``
+     - ``r_ready``
+     - 0
+     - Read data ready
+   * - ``cmx_axil_rsp_t``
+     - ``aw_ready``
+     - 40
+     - Write address ready
+   * - ``cmx_axil_rsp_t``
+     - ``w_ready``
+     - 39
+     - Write data ready
+   * - ``cmx_axil_rsp_t``
+     - ``b_resp``
+     - 38:37
+     - Write response
+   * - ``cmx_axil_rsp_t``
+     - ``b_valid``
+     - 36
+     - Write response valid
+   * - ``cmx_axil_rsp_t``
+     - ``ar_ready``
+     - 35
+     - Read address ready
+   * - ``cmx_axil_rsp_t``
+     - ``r_data``
+     - 34:3
+     - Read data
+   * - ``cmx_axil_rsp_t``
+     - ``r_resp``
+     - 2:1
+     - Read response
+   * - ``cmx_axil_rsp_t``
+     - ``r_valid``
+     - 0
+     - Read data valid
 
 2.2 Scratchpad ports
 --------------------
@@ -102,12 +232,35 @@ return in request order, exactly one per accepted request, no earlier than
 the cycle after acceptance, with 256 bits of ``data`` and an ``err`` bit.
 Responses have no ready: the engine always has room for them. The engine
 never has more than 32 requests open on one port. A response with ``err``
-set has undefined data.
+set has undefined data. The engine reads only ring slots (section 3.2) and
+the beats listed in section 10.1. Port A carries the descriptor reads and
+the A reads, and port B the B and parameter reads. Each address generator
+issues the reads of one tile before those of the next, and a descriptor
+read can fall between any two A reads.
+
+A read is open from the cycle after its acceptance until the cycle of its
+response. A response in a cycle in which no read is open on its port is
+ignored and changes no state or count. While reads are open, an extra
+response cannot be told apart from a real one and is taken as the response
+of the oldest open read, so the scratchpad must never send one.
 
 A write request is a valid/ready handshake carrying ``addr``, ``strb`` and
 ``data``. It stays presented, unchanged, until accepted. A write is complete
-when it is accepted. There is no write response. Strobe bit y enables byte y.
-The engine never presents a write with an all-zero strobe.
+when it is accepted. There is no write response. Strobe bit y enables byte y,
+and bytes whose strobe is clear must keep their contents. The engine never
+presents a write with an all-zero strobe.
+
+The two read ports may address the same beat in the same cycle. Within a
+command the engine needs no ordering between its write port and its read
+ports. It presents a write only after every read of that beat by the same
+command has returned, and it never reads a beat that the command has
+written (section 6.4). Between commands the scratchpad must return, for
+every read that it accepts, the data of every write that it accepted in an
+earlier cycle, on either port. A command that reads the results of an
+earlier command then sees them, because a command retires only after its
+last write is accepted and the next command issues its first operand read
+after that retirement. Descriptor reads never meet result writes, because
+no C region may overlap the ring.
 
 2.3 AXI4-Lite slave
 -------------------
@@ -434,10 +587,19 @@ Each valid output row of a tile is written as one or more beats. A row of
 ``DIM x out_bytes`` bytes takes at most ``max(1, DIM x out_bytes / 32)``
 beats, and a beat that would hold no valid element is not written. When
 a row is shorter than a beat it is placed at byte offset
-``(n0 x out_bytes) mod 32`` of its beat. Strobes cover exactly the bytes of
-elements m < M and n < N. Rows within a tile may be written in any order,
-and each byte of C is written at most once per command. Every write lies in the C
-region of section 6.3. Tiles complete in loop order.
+``(n0 x out_bytes) mod 32`` of its beat, so at DIM below 32 several tiles
+write different bytes of one beat. Strobes cover exactly the bytes of
+elements m < M and n < N, and each byte of C is written at most once per
+command. Every write lies in the C region of section 6.3.
+
+The write port carries every write of a tile before the first write of the
+next tile in the loop order of section 5.3, so the writes of two tiles never
+interleave. A suppressed tile (section 10.1) writes nothing. The order of
+the rows of a tile, and of the beats of a row, is free. A command retires
+only after its last write is accepted, and the next command presents its
+first write after that retirement. The writes of two commands therefore
+never interleave, and where both write a byte, the later command's value
+remains.
 
 6 Validation
 ============
@@ -559,13 +721,35 @@ below ``ceil(C / 32)``. A and B strides may be anything else, including zero.
 6.4 Overlap
 -----------
 
-The ring occupies ``[RING_BASE, RING_BASE + 64)``. ``BAD_OVERLAP`` is
-reported when the C region intersects the B region, the P region or the
-ring, and when it intersects the A region unless all of these hold: the
-opcode is GEMM, ``in_place`` is set, N is at most DIM, ``c_base`` equals
-``a_base`` and ``c_stride`` equals ``a_stride``. In that case every tile
-writes only rows of A that no later tile reads, so the result equals the
-result from the original A. The ``in_place`` bit has no other effect.
+The ring occupies ``[RING_BASE, RING_BASE + 64)``, with ``RING_BASE`` as
+it is when the descriptor is validated. Overlap compares the beat intervals
+of section 6.3, whether or not the bytes that the command accesses meet, so
+a C region that lies in the gaps between the rows of A still overlaps A.
+Intervals that only touch do not overlap. The outcomes are listed in the following table.
+
+.. list-table:: Overlap outcomes
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Regions that intersect
+     - Outcome
+   * - C and B, C and P, C and the ring
+     - ``BAD_OVERLAP``
+   * - C and A
+     - ``BAD_OVERLAP``, except in the in-place case below
+   * - Any two of A, B, P and the ring
+     - Allowed. Each operand reads the shared beats as its own layout
+       gives them.
+
+The one permitted overlap of C with A needs all of these: the opcode is
+GEMM, ``in_place`` is set, N is at most DIM, ``c_base`` equals ``a_base``
+and ``c_stride`` equals ``a_stride``. Every tile then writes only rows of A
+that no later tile reads, so the result equals the result from the original
+A. The ``in_place`` bit has no other effect.
+
+An operand region may cover ring slots. The engine reads the bytes stored
+there at the time of each read, so such a command has a defined result only
+while software leaves those slots unchanged until it retires.
 
 7 Numerics
 ==========
@@ -640,12 +824,19 @@ finite value. A NaN output is never counted as a saturation.
 
 With E4M3 inputs, every element read from A or B is screened as it enters.
 Under the propagate policy a NaN operand makes every accumulator it
-contributes to NaN. Under the zero policy a NaN operand is replaced by +0 and
-the command's ``NAN_ZEROED`` flag is set. The screen counts NaN and
-subnormal elements. An element is counted each time it is read: an A element
-once per n tile, a B element once per m tile. Elements outside the valid
-rows, columns and reduction length, padding, and data of a beat with a read
-error count as zeros. The screen does nothing for integer inputs.
+contributes to NaN. Under the zero policy a NaN operand is replaced by +0
+and the command's ``NAN_ZEROED`` flag is set. The screen does nothing for
+integer inputs.
+
+The screen counts the NaN and subnormal elements of the A and B matrices of
+section 5 (for CONV, of the implicit A). An element is subnormal when its
+exponent field is zero and its mantissa is not. An element is counted each time it
+is read: an A element once per n tile, a B element once per m tile.
+Elements outside the valid rows, columns and reduction length, padding, and
+data of a beat with a read error count as zeros. The beats of a suppressed
+tile that return without an error are screened as usual. They add to the
+counts and can set ``NAN_ZEROED``, so a read error changes the counts only
+by the elements of its own beat.
 
 8 Registers
 ===========
@@ -911,12 +1102,13 @@ are those of section 6.1.
 ----------------
 
 A read response with ``err`` set is handled by its purpose. A descriptor
-read error retires the command as ``DESC_READ_ERROR``. An operand beat with
-an error has its data replaced by zeros and poisons its tile. A parameter
-beat with an error poisons every tile of its n column. A poisoned tile
-writes nothing and counts one suppressed tile. The command continues with
-the next tile and retires as ``READ_ERROR``. The engine then continues with
-the next command.
+read error retires the command as ``DESC_READ_ERROR``. An operand response
+with an error has its data replaced by zeros and poisons the tile that
+issued the read. A parameter response with an error poisons every tile of
+its n column. A poisoned tile writes nothing and counts one suppressed tile.
+It adds no saturations (section 7.2), and its error-free beats are screened
+as usual (section 7.3). The command continues with the next tile and
+retires as ``READ_ERROR``. The engine then continues with the next command.
 
 The beats that a tile reads, and so the errors that poison it, are listed
 in the following table. An element that is not read (a row past M, a column
@@ -942,8 +1134,10 @@ past N, CONV padding) has no beat.
      - ``p_base + n0 / 4 + i`` for ``i < ceil(cols / 4)``, read once for
        the first tile of each n column and used by every tile of it
 
-At DIM below 32 one B beat holds several n tiles, so an error on it poisons
-each of them.
+An error poisons only the tile whose read returned it. A beat that returns
+an error on every read, as a failed SRAM row does, poisons every tile that
+reads it. An A beat is read once per n tile, and at DIM below 32 one B beat
+holds several n tiles, so such a beat poisons several tiles.
 
 10.2 Abort
 ----------
