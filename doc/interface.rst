@@ -91,8 +91,7 @@ packed structs defined in ``cmx_pkg`` and passed as type parameters.
 The single parameter of ``cmx_top`` that a user sets is ``Dim`` (8, 16 or
 32). The payload types are type parameters whose defaults are the packed
 structs of ``cmx_pkg``. A replacement type must have the same fields, with
-the same names, widths and order. The first field of a packed struct holds
-its most significant bits.
+the same names, widths and order.
 
 The scratchpad payloads hold the fields in the following table.
 
@@ -242,7 +241,7 @@ A read is open from the cycle after its acceptance until the cycle of its
 response. A response in a cycle in which no read is open on its port is
 ignored and changes no state or count. While reads are open, an extra
 response cannot be told apart from a real one and is taken as the response
-of the oldest open read, so the scratchpad must never send one.
+of the oldest open read, so the scratchpad must not send one.
 
 A write request is a valid/ready handshake carrying ``addr``, ``strb`` and
 ``data``. It stays presented, unchanged, until accepted. A write is complete
@@ -253,14 +252,14 @@ presents a write with an all-zero strobe.
 The two read ports may address the same beat in the same cycle. Within a
 command the engine needs no ordering between its write port and its read
 ports. It presents a write only after every read of that beat by the same
-command has returned, and it never reads a beat that the command has
-written (section 6.4). Between commands the scratchpad must return, for
-every read that it accepts, the data of every write that it accepted in an
-earlier cycle, on either port. A command that reads the results of an
-earlier command then sees them, because a command retires only after its
-last write is accepted and the next command issues its first operand read
-after that retirement. Descriptor reads never meet result writes, because
-no C region may overlap the ring.
+command has returned, and it reads no beat that the command has written
+(section 6.4). The scratchpad must make a write that it accepts visible to
+every read that it accepts in a later cycle, on either port. The engine
+relies on this only between commands. A command that reads the results of
+an earlier command sees them, because a command retires only after its last
+write is accepted and the next command issues its first operand read after
+that retirement. Descriptor reads and result writes do not meet, because no
+C region may overlap the ring.
 
 2.3 AXI4-Lite slave
 -------------------
@@ -593,13 +592,13 @@ elements m < M and n < N, and each byte of C is written at most once per
 command. Every write lies in the C region of section 6.3.
 
 The write port carries every write of a tile before the first write of the
-next tile in the loop order of section 5.3, so the writes of two tiles never
+next tile in the loop order of section 5.3, so the writes of two tiles do not
 interleave. A suppressed tile (section 10.1) writes nothing. The order of
 the rows of a tile, and of the beats of a row, is free. A command retires
 only after its last write is accepted, and the next command presents its
 first write after that retirement. The writes of two commands therefore
-never interleave, and where both write a byte, the later command's value
-remains.
+do not interleave either, and where both write a byte, the later command's
+value remains.
 
 6 Validation
 ============
