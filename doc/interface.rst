@@ -233,9 +233,8 @@ Responses have no ready: the engine always has room for them. The engine
 never has more than 32 requests open on one port. A response with ``err``
 set has undefined data. The engine reads only ring slots (section 3.2) and
 the beats listed in section 10.1. Port A carries the descriptor reads and
-the A reads, and port B the B and parameter reads. Each address generator
-issues the reads of one tile before those of the next, and a descriptor
-read can fall between any two A reads.
+the A reads, and port B the B and parameter reads. A descriptor read can
+fall between any two A reads.
 
 A read is open from the cycle after its acceptance until the cycle of its
 response. A response in a cycle in which no read is open on its port is

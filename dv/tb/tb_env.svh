@@ -378,7 +378,7 @@ class tb_env #(
   longint unsigned last_write_cycle;
   int unsigned     desc_reads       [RingSlots];
 
-  // Accepted writes, kept while a test asks for them
+  // Accepted writes and reads, kept while a test asks for them
   typedef struct {
     longint unsigned cycle;
     logic [15:0]     addr;
@@ -387,6 +387,8 @@ class tb_env #(
 
   bit              write_logging;
   write_seen_t     write_log        [$];
+  logic            [15:0] read_log_a[$];
+  logic            [15:0] read_log_b[$];
 
   function automatic bit in_ring(input logic [15:0] addr);
     return addr >= ring_base && 32'(addr) < 32'(ring_base) + RingSlots;
@@ -435,6 +437,10 @@ class tb_env #(
         if (vif.wr_req_valid && vif.wr_req_ready) check_write(vif.wr_req.addr, vif.wr_req.strb);
         if (vif.rd_a_req_valid && vif.rd_a_req_ready && in_ring(vif.rd_a_req.addr))
           desc_reads[vif.rd_a_req.addr-ring_base]++;
+        if (write_logging && vif.rd_a_req_valid && vif.rd_a_req_ready)
+          read_log_a.push_back(vif.rd_a_req.addr);
+        if (write_logging && vif.rd_b_req_valid && vif.rd_b_req_ready)
+          read_log_b.push_back(vif.rd_b_req.addr);
       end
     end
   endfunction

@@ -179,7 +179,22 @@ function automatic longint write_tile(input cmx_desc_t desc, input write_seen_t 
   return (column / Dim) * ceil_div(desc.m, Dim) + row / Dim;
 endfunction
 
-// Writes follow the tile loop, and never mix tiles or commands
+// Beats that a command may read on each port
+function automatic void readable_beats(input cmx_desc_t desc, ref bit port_a[int],
+                                       ref bit port_b[int]);
+  for (longint row = 0; row < a_rows(desc); row++) begin
+    for (longint beat = 0; beat < a_row_beats(desc); beat++)
+      port_a[int'(desc.a_base + row * desc.a_stride + beat)] = 1;
+  end
+  for (longint k = 0; k < k_total(desc); k++) begin
+    for (longint beat = 0; beat < b_row_beats(desc); beat++)
+      port_b[int'(desc.b_base + k * desc.b_stride + beat)] = 1;
+  end
+  for (longint beat = 0; beat < p_beats(desc); beat++) port_b[int'(desc.p_base + beat)] = 1;
+endfunction
+
+// Writes follow the tile loop and never mix tiles or commands, and every
+// read is a ring slot or a beat of an operand of the commands
 task automatic test_write_order();
   cmx_desc_t       descs     [$];
   cmx_desc_t       desc;
@@ -196,6 +211,8 @@ task automatic test_write_order();
   vif.stall_b_pct  = 15;
   vif.wr_stall_pct = 40;
   write_log.delete();
+  read_log_a.delete();
+  read_log_b.delete();
   write_logging    = 1;
 
   // DIM 8 INT8 rows share beats, FP32 rows take several
@@ -254,7 +271,20 @@ task automatic test_write_order();
     if (tiles_seen[i] != tiles)
       fail($sformatf("command %0d: %0d tiles written, expected %0d", i, tiles_seen[i], tiles));
   end
-  result_note = $sformatf(" writes=%0d", write_log.size());
+  begin
+    bit port_a[int];
+    bit port_b[int];
+    for (int slot = 0; slot < int'(RingSlots); slot++) port_a[int'(ring_base)+slot] = 1;
+    foreach (descs[i]) readable_beats(descs[i], port_a, port_b);
+    foreach (read_log_a[r])
+      if (!port_a.exists(int'(read_log_a[r])))
+        fail($sformatf("port A read of beat 0x%04x, no ring slot or A beat", read_log_a[r]));
+    foreach (read_log_b[r])
+      if (!port_b.exists(int'(read_log_b[r])))
+        fail($sformatf("port B read of beat 0x%04x, no B or parameter beat", read_log_b[r]));
+  end
+  result_note = $sformatf(
+      " writes=%0d reads=%0d+%0d", write_log.size(), read_log_a.size(), read_log_b.size());
   declare_checked(staged_int, staged_fp8);
 endtask
 
