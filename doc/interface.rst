@@ -723,7 +723,8 @@ The ring occupies ``[RING_BASE, RING_BASE + 64)``, with ``RING_BASE`` as
 it is when the descriptor is validated. Overlap compares the beat intervals
 of section 6.3, whether or not the bytes that the command accesses meet, so
 a C region that lies in the gaps between the rows of A still overlaps A.
-Intervals that only touch do not overlap. The outcomes are listed in the following table.
+Intervals that only touch do not overlap. The outcomes are listed in the
+following table.
 
 .. list-table:: Overlap outcomes
    :header-rows: 1
@@ -1129,11 +1130,12 @@ past N, CONV padding) has no beat.
      - ``b_base + k b_stride + floor(n0 / 32)`` for every ``k < K``
        (``floor(n0 / 64)`` for INT4 B)
    * - P
-     - ``p_base + n0 / 4 + i`` for ``i < ceil(cols / 4)``, read once for
-       the first tile of each n column and used by every tile of it
+     - ``p_base + n0 / 4 + i`` for ``i < ceil(cols / 4)``, where
+       ``cols = min(DIM, N - n0)``, read once for the first tile of each n
+       column and used by every tile of it
 
-An error poisons only the tile whose read returned it. A beat that returns
-an error on every read, as a failed SRAM row does, poisons every tile that
+An operand error poisons only the tile whose read returned it. A beat that
+returns an error on every read, as a failed SRAM row does, poisons every tile that
 reads it. An A beat is read once per n tile, and at DIM below 32 one B beat
 holds several n tiles, so such a beat poisons several tiles.
 
