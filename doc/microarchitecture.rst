@@ -134,13 +134,6 @@ A requester accepted by the mux can rely on its response arriving after at
 least one cycle. A request held in the mux stays presented to the port,
 unchanged, until the port accepts it.
 
-``cmx_top`` counts, for each port, the reads that the port has accepted and
-not yet answered, and passes a port response to the mux only while that
-count is above zero. A response with no read open is dropped there, so the
-mux never counts below zero or pairs a response with a read that the port
-has not yet taken. An assertion checks that the count equals the open count
-of the mux less the requests it still holds.
-
 5 Operand A
 ===========
 
