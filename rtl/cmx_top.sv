@@ -289,32 +289,6 @@ module cmx_top
       .pset_free (pset_free)
   );
 
-  // Response guard
-  // A response in a cycle with no read open at the port is dropped here.
-  // Passed on, it would be paired with a later read and the mux open count
-  // would wrap, which stops the port for good.
-  localparam int unsigned PortOpenWidth = $clog2(Cfg.rd_outstanding + 1);
-
-  logic [PortOpenWidth-1:0] rd_a_port_open;
-  logic [PortOpenWidth-1:0] rd_b_port_open;
-  logic                     rd_a_rsp_take;
-  logic                     rd_b_rsp_take;
-
-  assign rd_a_rsp_take = rd_a_rsp_valid && (rd_a_port_open != '0);
-  assign rd_b_rsp_take = rd_b_rsp_valid && (rd_b_port_open != '0);
-
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      rd_a_port_open <= '0;
-      rd_b_port_open <= '0;
-    end else begin
-      rd_a_port_open <= rd_a_port_open + PortOpenWidth'(rd_a_req_valid && rd_a_req_ready) -
-          PortOpenWidth'(rd_a_rsp_take);
-      rd_b_port_open <= rd_b_port_open + PortOpenWidth'(rd_b_req_valid && rd_b_req_ready) -
-          PortOpenWidth'(rd_b_rsp_take);
-    end
-  end
-
   // Port A: descriptor reads take priority over operand reads
 
   cmx_rd_mux #(
@@ -333,7 +307,7 @@ module cmx_top
       .port_req_valid(rd_a_req_valid),
       .port_req_ready(rd_a_req_ready),
       .port_req      (rd_a_req),
-      .port_rsp_valid(rd_a_rsp_take),
+      .port_rsp_valid(rd_a_rsp_valid),
       .port_rsp      (rd_a_rsp),
       .idle          (rd_a_idle)
   );
@@ -354,7 +328,7 @@ module cmx_top
       .port_req_valid(rd_b_req_valid),
       .port_req_ready(rd_b_req_ready),
       .port_req      (rd_b_req),
-      .port_rsp_valid(rd_b_rsp_take),
+      .port_rsp_valid(rd_b_rsp_valid),
       .port_rsp      (rd_b_rsp),
       .idle          (rd_b_idle)
   );
@@ -614,14 +588,6 @@ module cmx_top
 
   assert property (@(posedge clk) disable iff (!rst_n_sync) abort_done |-> !enable)
   else $error("cmx_top: ABORT_DONE with ENABLE set");
-
-  // The guard counts exactly the reads that the mux has passed to the port
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
-      32'(rd_a_port_open) == 32'(u_rd_mux_a.open_count) - 32'(u_rd_mux_a.out_valid) -
-      32'(u_rd_mux_a.skid_valid) &&
-      32'(rd_b_port_open) == 32'(u_rd_mux_b.open_count) - 32'(u_rd_mux_b.out_valid) -
-      32'(u_rd_mux_b.skid_valid))
-  else $error("cmx_top: response guard out of step with the read mux");
 
   // The array has no command start of its own, so its drain is checked here
   assert property (@(posedge clk) disable iff (!rst_n_sync) cmd_start |-> !dr_valid && !wf_launch)
