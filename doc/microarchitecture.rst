@@ -128,7 +128,9 @@ response returns, and accepts no read while ``MaxOutstanding`` are counted.
 It keeps the requester index of each open read and raises ``rsp_valid[i]``
 with the response for requester i. ``rsp`` carries the response payload.
 ``idle`` is high when no request is held, no read is open and no response is
-waiting in the output register.
+waiting in the output register. A port response that arrives while every
+counted read is still held in the mux, or while none is counted, answers no
+read and is dropped, so a stray response cannot underflow the count.
 
 A requester accepted by the mux can rely on its response arriving after at
 least one cycle. A request held in the mux stays presented to the port,

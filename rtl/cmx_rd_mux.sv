@@ -39,6 +39,8 @@ module cmx_rd_mux #(
   logic                    skid_valid;
   rd_req_t                 skid_req;
   logic                    port_take;
+  logic                    port_open;
+  logic                    rsp_take;
 
   logic    [OpenWidth-1:0] open_count;
   logic    [ IdxWidth-1:0] rsp_idx;
@@ -109,10 +111,15 @@ module cmx_rd_mux #(
   // --------------------------------------------------------------------------
   // Open read count
   // --------------------------------------------------------------------------
+  // A response while no read is open on the port answers nothing and is
+  // dropped, so a stray one cannot underflow the count and stop the port.
+  assign port_open      = open_count > (OpenWidth'(out_valid) + OpenWidth'(skid_valid));
+  assign rsp_take       = port_rsp_valid && port_open;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) open_count <= '0;
-    else if (accept && !port_rsp_valid) open_count <= open_count + 1'b1;
-    else if (!accept && port_rsp_valid) open_count <= open_count - 1'b1;
+    else if (accept && !rsp_take) open_count <= open_count + 1'b1;
+    else if (!accept && rsp_take) open_count <= open_count - 1'b1;
   end
 
   // --------------------------------------------------------------------------
@@ -134,7 +141,7 @@ module cmx_rd_mux #(
         .push_ready(idx_push_ready),
         .push_data (grant_idx),
         .pop_valid (idx_pop_valid),
-        .pop_ready (port_rsp_valid),
+        .pop_ready (rsp_take),
         .pop_data  (rsp_idx),
         .empty     (idx_empty),
         .full      (idx_full),
@@ -158,13 +165,13 @@ module cmx_rd_mux #(
       rsp_valid_q <= '0;
     end else begin
       for (int i = 0; i < NumReq; i++) begin
-        rsp_valid_q[i] <= port_rsp_valid && (rsp_idx == IdxWidth'(i));
+        rsp_valid_q[i] <= rsp_take && (rsp_idx == IdxWidth'(i));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (port_rsp_valid) rsp_q <= port_rsp;
+    if (rsp_take) rsp_q <= port_rsp;
   end
 
   assign rsp_valid = rsp_valid_q;
@@ -197,17 +204,13 @@ module cmx_rd_mux #(
   ))
   else $error("cmx_rd_mux: port request changed before acceptance");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      port_rsp_valid |-> open_count > (OpenWidth'(out_valid) + OpenWidth'(skid_valid)))
-  else $error("cmx_rd_mux: response with no read open");
-
   assert property (@(posedge clk) disable iff (!rst_n) open_count <= OpenWidth'(MaxOutstanding))
   else $error("cmx_rd_mux: open reads above the limit");
 
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> idx_push_ready)
   else $error("cmx_rd_mux: index FIFO overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) port_rsp_valid |-> idx_pop_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> idx_pop_valid)
   else $error("cmx_rd_mux: response index missing");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_ready))

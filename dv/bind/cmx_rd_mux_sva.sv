@@ -40,11 +40,15 @@ module cmx_rd_mux_sva #(
   int unsigned              port_open;
   int unsigned              grant;
   logic                     accept;
+  logic                     answer;
   logic                     rsp_seen_q;
   rd_rsp_t                  rsp_expect_q;
   logic        [NumReq-1:0] rsp_route;
 
   assign accept = |(req_valid & req_ready);
+
+  // A response with no read open on the port answers nothing
+  assign answer = port_rsp_valid && port_open != 0;
 
   always_comb begin
     grant = 0;
@@ -64,8 +68,8 @@ module cmx_rd_mux_sva #(
       if (port_req_valid && port_req_ready) port_ptr <= (port_ptr + 1) % QueueDepth;
       if (rsp_valid != '0) answer_ptr <= (answer_ptr + 1) % QueueDepth;
       open_reads <= open_reads + 32'(accept) - 32'(rsp_valid != '0);
-      port_open  <= port_open + 32'(port_req_valid && port_req_ready) - 32'(port_rsp_valid);
-      rsp_seen_q <= port_rsp_valid;
+      port_open  <= port_open + 32'(port_req_valid && port_req_ready) - 32'(answer);
+      rsp_seen_q <= answer;
     end
   end
 
@@ -74,7 +78,7 @@ module cmx_rd_mux_sva #(
       issue_req[issue_wr]  <= req[grant];
       issue_from[issue_wr] <= grant;
     end
-    if (port_rsp_valid) rsp_expect_q <= port_rsp;
+    if (answer) rsp_expect_q <= port_rsp;
   end
 
   always_comb begin

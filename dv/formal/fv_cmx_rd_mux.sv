@@ -111,12 +111,16 @@ module fv_cmx_rd_mux #(
   // Port model
   // ==========================================================================
   // The port answers its accepted reads in order, one each, no earlier than
-  // the cycle after it took them, and echoes the tag as data.
+  // the cycle after it took them, and echoes the tag as data. It may also
+  // raise a response with no read open, which must be dropped.
   tag_t [QueueDepth-1:0] port_queue;
   ptr_t port_wr;
   ptr_t port_rd;
   rsp_t expect_rsp_q;
   logic expect_valid_q;
+  logic port_answer;
+
+  assign port_answer   = port_rsp_valid && port_rd != port_wr;
 
   assign port_rsp.data = port_queue[port_rd];
   assign port_rsp.err  = port_rsp_err;
@@ -128,18 +132,14 @@ module fv_cmx_rd_mux #(
       expect_valid_q <= 1'b0;
     end else begin
       if (port_req_valid && port_req_ready) port_wr <= port_wr + 1'b1;
-      if (port_rsp_valid) port_rd <= port_rd + 1'b1;
-      expect_valid_q <= port_rsp_valid;
+      if (port_answer) port_rd <= port_rd + 1'b1;
+      expect_valid_q <= port_answer;
     end
   end
 
   always_ff @(posedge clk) begin
     if (port_req_valid && port_req_ready) port_queue[port_wr] <= port_req.addr;
-    if (port_rsp_valid) expect_rsp_q <= port_rsp;
-  end
-
-  always_comb begin
-    if (rst_n) assume (!port_rsp_valid || port_rd != port_wr);
+    if (port_answer) expect_rsp_q <= port_rsp;
   end
 
   // ==========================================================================
