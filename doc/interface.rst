@@ -23,8 +23,10 @@ conversion to INT8, E4M3, BF16 or FP32.
 
 DIM is 32 in the product configuration and 8 in the layout configuration.
 The ports, registers, descriptor and memory layouts are identical for both.
-DIM changes only throughput, the ``CONFIG`` register and the ``in_place``
-rule of section 6.4.
+DIM sets the tile size, so it changes throughput, the ``CONFIG`` register,
+the ``in_place`` rule of section 6.4 and every figure that counts tiles:
+the tiles that one read error poisons (section 10.1), the screen counts
+(section 7.3) and ``CNT_WAVEFRONTS``.
 
 2 Ports
 =======
@@ -115,21 +117,48 @@ The engine never presents a write with an all-zero strobe.
 The slave follows AXI4-Lite with these properties. A write is taken when
 AW and W are both valid: ``aw_ready`` and ``w_ready`` rise together for one
 cycle, in the cycle after both valids are first seen, and the B response
-follows one or more cycles later. ``w_strb`` is
-ignored and every write writes the whole word. A read is taken on the AR
-handshake and R follows one or more cycles later. The slave holds at most
-one write and one read in progress, and takes no new request on a channel
-until its response has been accepted. ``aw_prot`` and ``ar_prot`` are
-ignored. An access to an address not in the register map reads zero, writes
-nothing and answers ``SLVERR`` (``2'b10``). Every other access answers
-``OKAY``.
+follows one or more cycles later. A read is taken on the AR handshake and R
+follows one or more cycles later. The slave holds at most one write and one
+read in progress, and takes no new request on a channel until its response
+has been accepted. ``w_strb``, ``aw_prot`` and ``ar_prot`` are ignored, and
+every write writes the whole word. Address bits ``[1:0]`` are ignored, so
+an unaligned address accesses the word that contains it.
 
-A write takes effect at the clock edge at which ``aw_ready`` and ``w_ready``
-rise, one edge before its handshake completes. A read samples its register
-at the edge at which ``ar_ready`` rises. A read and a write whose readies
-rise together are both performed, and the read returns the value before
-the write. A read of ``RING_HEAD`` always returns the value of the last head
-write taken before it.
+The responses are listed in the following table.
+
+.. list-table:: AXI4-Lite responses
+   :header-rows: 1
+   :widths: 46 14 40
+
+   * - Access
+     - Response
+     - Effect
+   * - Read of a register or a status entry
+     - ``OKAY``
+     - Returns its value
+   * - Write of a RW or W1C register
+     - ``OKAY``
+     - As section 8 gives
+   * - Write of a RO register or the status table
+     - ``OKAY``
+     - None
+   * - Read of an address not in the map of section 8
+     - ``SLVERR`` (``2'b10``)
+     - Returns zero
+   * - Write of an address not in the map
+     - ``SLVERR``
+     - None
+
+The handshake cycle of an access is the cycle in which its ready is high.
+A write takes effect at the clock edge that starts its handshake cycle, and
+every check that decides whether it is taken (section 9.1) uses the values
+of the cycle before. A read returns the value that its register or status
+entry holds in the cycle before its handshake cycle. A change made at the
+edge that starts the handshake cycle, by hardware or by a write, is
+therefore not seen, and a read and a write whose handshakes complete in the
+same cycle return the value before the write. ``RING_HEAD`` is read like any
+other register: it holds the head set by the last taken head write or
+advanced by the retirements since (section 9.2).
 
 2.4 Reset
 ---------
@@ -145,9 +174,14 @@ is accepted normally.
 Reset returns every control state to idle and every register of section 8 to
 its reset value. The contents of the status table are undefined after reset.
 A command running at reset is lost and writes no status. Any read or write
-request presented at reset is withdrawn. The scratchpad port logic is reset
-with the engine, so a response to a request issued before the reset is never
-delivered after it.
+request presented at reset is withdrawn.
+
+The scratchpad must not deliver, after a reset, a response to a read
+accepted before it. Its port logic is reset with the engine to ensure this.
+A read is open on a port from the cycle after its request handshake until
+its response. A response that arrives while no read is open on its port is
+ignored. The engine cannot tell any other surplus response from the answer
+to its oldest open read.
 
 3 Memory layouts
 ================
@@ -477,6 +511,13 @@ its own descriptor read.
      - ``BAD_OVERLAP``
      - The C region overlaps another region (section 6.4)
 
+The slot after the head is read only once the head has a verdict. While the
+head descriptor of an idle engine is read and validated, the next slot is
+not read. When the head fails validation or its descriptor read returns an
+error, the read of the next slot is presented no earlier than the retire
+cycle S of the head (section 9.2). A run of malformed descriptors is thus
+read and validated one at a time, and section 12 bounds each of them.
+
 6.2 Dimensions
 --------------
 
@@ -757,8 +798,18 @@ The registers are listed in the following table. Offsets are in bytes.
      - undefined
      - 64 entries of four words (section 9.2)
 
-Unlisted bits read as zero and ignore writes. Every counter is 32 bits and
-saturates at 0xFFFFFFFF instead of wrapping.
+Unlisted bits read as zero and ignore writes. A ``RING_HEAD`` or
+``RING_TAIL`` write takes bits ``[6:0]`` as the new index, and its checks
+(section 9.1) look at these bits only. Bits ``[31:7]`` of such a write are
+ignored and never cause ``DOORBELL_ERROR``.
+
+Every counter is 32 bits and saturates at 0xFFFFFFFF instead of wrapping.
+``CNT_COMMANDS``, ``CNT_ERRORS`` and the four sums change in the retire
+cycle S of each command (section 9.2), together with ``RING_HEAD`` and
+``INT_STATUS``. ``CNT_BUSY_CYCLES`` and ``CNT_WAVEFRONTS`` include a cycle,
+or a wavefront launched in it, from the next cycle on. Only reset clears
+the counters. A command retired as ``ABORTED`` is counted like any other
+(section 10.2), and an abort that retires no command changes no counter.
 
 8.2 CONFIG
 ----------
@@ -770,10 +821,12 @@ accumulator width (54) in bits ``[31:24]``.
 8.3 STATUS
 ----------
 
-``BUSY`` is set from the cycle a command is accepted until the cycle it
-retires. ``ABORTING`` is set from the cycle an abort is taken until
-``ABORT_DONE`` is set. ``IDLE`` is set when ``BUSY`` and ``ABORTING`` are
-clear and no descriptor read or validation is in progress.
+``BUSY`` is set from the cycle after a command is accepted (section 9.1)
+to the cycle before its retire cycle S, and stays set when the next command
+is accepted at that retirement. ``ABORTING`` is set from the handshake cycle
+of the abort write to the cycle before ``INT_STATUS`` shows ``ABORT_DONE``.
+``IDLE`` is set when ``BUSY`` and ``ABORTING`` are clear and no descriptor
+read or validation is in progress.
 
 9 Command flow
 ==============
@@ -807,24 +860,32 @@ ignored sets ``DOORBELL_ERROR``.
      - ``ENABLE`` is clear and ``STATUS.IDLE`` is set
      - ignored
 
-The checks use the register values before the write. Software moves an
-empty ring to another slot by writing the tail and then the head. Software
-may change a descriptor in a slot from head to tail, or ``RING_BASE``, only
-while ``ENABLE`` is clear and ``STATUS.IDLE`` is set.
+The checks use the register values of the cycle before the handshake cycle
+of the write (section 2.3). Software moves an empty ring to another slot by
+writing the tail and then the head.
 
 When ``ENABLE`` is set, the ring is not empty and the engine is idle, the
-engine reads the head descriptor on port A. On an idle engine the read is
-presented on the port two cycles after the doorbell or ``ENABLE`` write
-takes effect. A command is accepted, and will retire exactly once, in the
-cycle its descriptor read is requested on an idle engine, which is the
-cycle ``STATUS.BUSY`` rises. While a command runs, the
-engine reads and validates the next slot (head + 1) as soon as the tail
-covers it. That prefetched descriptor is accepted when the running command
-retires with ``ENABLE`` set. It is discarded, including a read or a
+engine reads the head descriptor on port A. A command on an idle engine is
+accepted, and will retire exactly once, in the handshake cycle h of the
+doorbell or ``ENABLE`` write that starts it. ``STATUS.BUSY`` is set from
+cycle h + 1, and the descriptor read is presented on the port in cycle
+h + 2. While a command runs, the engine reads and validates the next slot
+(head + 1) as soon as the tail covers it. That prefetched descriptor is
+accepted in the cycle before the retire cycle S of the running command, if
+``ENABLE`` is set in that cycle. It is discarded, including a read or a
 validation still in progress, on abort, on a ``RING_HEAD`` write, on reset
 and when the running command retires with ``ENABLE`` clear. After a discard
 the head slot is read again once ``ENABLE`` is set. Commands never overlap
 in the data path.
+
+Software may write a slot outside ``[RING_HEAD, RING_TAIL)`` at any time.
+It may change a slot from head to tail, or ``RING_BASE``, only while
+``ENABLE`` is clear and ``STATUS.IDLE`` is set, because the engine reads a
+slot as soon as it is the head, or the slot after a running head, and the
+tail covers it. A slot in that range that is rewritten while ``ENABLE`` is
+set runs the descriptor returned by the engine's last read of it before its
+acceptance, which may be the old or the new one. A slot two or more places
+past the head has not been read.
 
 9.2 Retirement and the status table
 -----------------------------------
@@ -833,9 +894,11 @@ A command retires after its last write is accepted, or at once for a
 validation failure or a descriptor read error. At retirement the engine
 writes the status entry at the command's slot, then advances ``RING_HEAD``
 by one, adds the command's counts to the counters and sets the interrupt
-causes. The head advances at least one cycle after the entry is written, so
-software that reads the new head and then the entry sees the new entry.
-The entry is listed in the following table.
+causes. The retire cycle S is the first cycle in which ``RING_HEAD``,
+``INT_STATUS``, ``irq`` and the counters show the retirement. The entry
+holds its new value from cycle S - 1, so software that reads the new head
+and then the entry sees the new entry. The entry is listed in the following
+table.
 
 .. list-table:: Status entry (offset 0x800 + 16 x slot)
    :header-rows: 1
@@ -868,7 +931,7 @@ The entry is listed in the following table.
 that was not suppressed, whatever the output format.
 ``SATURATED`` and ``SUPPRESSED`` are set when their counts are not zero. A
 command that fails validation, has a descriptor read error or is aborted
-before its data path started reports zero counts.
+before its descriptor passed validation reports zero counts and flags.
 
 ``CMD_DONE`` is set when a command retires with ``irq_en`` set. The bit is
 taken as clear for ``DESC_READ_ERROR`` and for a command aborted before its
@@ -948,27 +1011,35 @@ each of them.
 10.2 Abort
 ----------
 
-A ``CTRL`` write with ``ABORT`` set takes the abort in the cycle the write is
-taken, whatever the state. In that cycle ``ENABLE`` is cleared, whatever bit
-0 of the write says, ``STATUS.ABORTING`` is set and no command is accepted
-from then on. The engine presents no new read or write request from that
-cycle, except reads that it had already queued for a port before the abort
-(at most two per port), which are still presented. A request already
-presented stays presented until it is accepted. Responses are taken and
-discarded. When no request is presented, no read is
-open on either port and validation is empty, all per-command state returns
-to its reset state, the running command (if one was accepted) retires as
-``ABORTED``, and ``ABORT_DONE`` is set in the same cycle as that head
-advance. An abort with no command accepted writes no status, counts no
-command and still sets ``ABORT_DONE``. Section 11 gives the outcome of an
+A ``CTRL`` write with ``ABORT`` set takes the abort in its handshake cycle,
+whatever the state. From that cycle ``ENABLE`` is clear, whatever bit 0 of
+the write says, ``STATUS.ABORTING`` is set and no command is accepted. The
+engine presents no new read or write request from that cycle, except reads
+that it had already queued for a port before the abort (at most two per
+port), which are still presented. A request already presented stays
+presented until it is accepted. Responses are taken and discarded. When no
+request is presented, no read is open on either port and validation is
+empty, all per-command state returns to its reset state, the running
+command (if one was accepted) retires as ``ABORTED``, and ``ABORT_DONE`` is
+set. A is the first cycle in which ``INT_STATUS`` shows ``ABORT_DONE``, and
+it is the retire cycle S of the aborted command, if there is one. Section 11 gives the outcome of an
 abort taken while a command completes.
 
-From the abort until ``ABORT_DONE`` is set, a write of ``ENABLE = 1`` is
-ignored, including in the write that sets ``ABORT``. Software sets
-``ENABLE`` again after ``ABORT_DONE``. No read or write is presented from
-``ABORT_DONE`` until ``ENABLE`` is set. A second ``ABORT`` while
-``ABORTING`` is set has no effect. Commands left in the ring stay there, and
-the head points at the first of them.
+The aborted command writes its entry and is counted in ``CNT_COMMANDS`` and
+``CNT_ERRORS`` like any other retirement, and it sets ``CMD_ERROR``. If its
+descriptor had passed validation, the entry holds the counts and flags
+gathered before ``ABORT_DONE``, which are added to the counters, and
+``CMD_DONE`` is set when ``irq_en`` is set. Each such count is at most the
+count that the complete command would report. Otherwise the entry holds zero
+counts and flags and ``CMD_DONE`` stays clear. An abort with no command
+accepted writes no status, changes no counter and sets only ``ABORT_DONE``.
+
+A write of ``ENABLE = 1`` whose handshake completes from the abort to cycle
+A is ignored, including the write that sets ``ABORT``. Software sets
+``ENABLE`` again with a write whose handshake completes in cycle A + 1 or
+later. No read or write is presented from cycle A until ``ENABLE`` is set. A
+second ``ABORT`` while ``ABORTING`` is set has no effect. Commands left in
+the ring stay there, and the head points at the first of them.
 
 When the scratchpad accepts every presented request within 8 cycles and
 answers every read within 32 cycles, ``ABORT_DONE`` is set within 300
@@ -978,7 +1049,9 @@ cycles of the abort.
 ==================================
 
 The outcomes where two requests meet on one register, resource or cycle are
-listed in the following table.
+listed in the following table. Cycles are handshake cycles (section 2.3),
+S is the retire cycle of section 9.2 and A the cycle of section 10.2 in
+which ``INT_STATUS`` first shows ``ABORT_DONE``.
 
 .. list-table:: Coincident requests
    :header-rows: 1
@@ -990,30 +1063,37 @@ listed in the following table.
      - The bit is set
    * - ``ABORT`` and ``ENABLE`` set in one write
      - Abort taken, ``ENABLE`` clear
-   * - Abort whose handshake completes no later than the cycle a command's
-       last write is accepted
+   * - Abort in or before the cycle in which the command's last write is
+       accepted
      - The command retires as ``ABORTED``, although its results may be
        complete
-   * - Abort whose handshake completes after that cycle and before the
-       cycle S in which ``RING_HEAD`` and ``INT_STATUS`` first show the
-       command's retirement
+   * - Abort after that cycle and before cycle S
      - The command keeps its own status. The prefetched descriptor is not
        accepted and the abort writes no status.
-   * - Abort whose handshake completes in cycle S or later
-     - The prefetched descriptor was accepted in the cycle before S and
-       retires as ``ABORTED``
-   * - ``RING_TAIL`` write whose handshake completes in cycle S of a
-       retiring command
-     - The check uses the head before the retirement, and both take effect
-   * - ``CTRL`` write clearing ``ENABLE`` whose handshake completes before
-       cycle S of a retiring command
+   * - Abort in cycle S or later
+     - The prefetched descriptor was accepted in cycle S - 1 and retires as
+       ``ABORTED``
+   * - ``CTRL`` write clearing ``ENABLE`` before cycle S of a retiring
+       command
      - The prefetched descriptor is discarded
-   * - The same write completing in cycle S or later
+   * - The same write in cycle S or later
      - The prefetched descriptor was already accepted and runs
-   * - Read of a status entry in the cycle it is written
-     - Returns the old entry
-   * - Register read and write taken in the same cycle
+   * - ``ENABLE = 1`` write in cycle A
+     - Ignored. The first write taken is one in cycle A + 1.
+   * - ``RING_TAIL`` write in cycle S of a retiring command
+     - The check uses the head before the retirement, and both take effect
+   * - Read of ``RING_HEAD``, ``INT_STATUS`` or a counter in cycle S
+     - Returns the value before the retirement. A read in cycle S + 1
+       returns the new value.
+   * - Read of the retiring command's status entry in cycle S - 1
+     - Returns the old entry. A read in cycle S returns the new entry.
+   * - Register read and write in the same cycle
      - The read returns the value before the write
+   * - Software rewrites a ring slot while ``ENABLE`` is set
+     - The command runs what the engine last read from the slot (section
+       9.1)
+   * - Read response while no read is open on its port
+     - Ignored (section 2.4)
    * - Result write to a beat that an operand read also addresses
      - Only in the ``in_place`` case of section 6.4, where the result is
        defined. Validation rejects every other case.
@@ -1039,9 +1119,17 @@ following table.
    * - MAC utilization at least 70%
      - The same with 20% random request stalls on both read ports
    * - Malformed descriptor retired within 16 cycles
-     - From the cycle it reaches the ring head (the previous command
-       retiring, or the doorbell write taken on an empty ring) to its
-       status entry. For an empty ring the descriptor read must be
-       accepted at once and answered within 4 cycles.
+     - From cycle T, at which it reaches the ring head, to its retire
+       cycle S
    * - ``ABORT_DONE`` within 300 cycles
      - Section 10.2
+
+A descriptor reaches the ring head in cycle T. On a cold start T is the
+handshake cycle of the doorbell or ``ENABLE`` write that starts an idle
+engine (section 9.1). On a warm start T is the retire cycle S of the
+command before it. A descriptor that fails validation has its retire cycle
+no later than T + 16. The bound holds whatever the ports do on a warm start
+whose validation ended before cycle T, as it does for a descriptor
+prefetched behind a command that ran long enough. Otherwise it holds when
+every descriptor read is accepted in the cycle it is presented and answered
+no later than the fourth cycle after its acceptance.
