@@ -53,7 +53,14 @@ TESTS_DIM8 := regs doorbell coincident \
               err_precedence err_read_faults err_abort_points err_doorbells \
               err_reset_points err_coincident err_counters err_abort_retire err_enable_retire \
               cover_formats cover_edges cover_nan cover_conv cover_read_errors cover_abort \
-              cover_counters cover_doorbells cover_prefetch_hold
+              cover_counters cover_doorbells cover_prefetch_hold \
+              spec_axil_access \
+              spec_read_update \
+              spec_enable_abort_done \
+              spec_abort_counts \
+              spec_malformed_prefetch \
+              spec_slot_rewrite \
+              spec_stray_response
 TESTS_DIM32 := regs gemm_single gemm_edge gemm_k1_m33 gemm_rand.1 conv_rand.1 inplace \
                fp8_rand.1 fp8_formats float_round fp8_nan_rows fp32_wide \
                param_edge validation desc_budget reset_traffic prefetch_pause abort_stalled \

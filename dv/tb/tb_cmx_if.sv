@@ -43,6 +43,8 @@ interface tb_cmx_if;
   logic                   hold_b;
   logic                   hold_wr;
   int unsigned            write_limit;
+  logic                   stray_a;
+  logic                   stray_b;
 
   // scratchpad statistics
   int unsigned            reads_a;

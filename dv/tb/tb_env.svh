@@ -847,6 +847,7 @@ class tb_env #(
   `include "tests_numeric.svh"
   `include "tests_errors.svh"
   `include "tests_cover.svh"
+  `include "tests_spec_ctl.svh"
   `include "tests_gls.svh"
 
   task automatic run_test(input string name);
@@ -916,6 +917,13 @@ class tb_env #(
       "cover_counters": test_cover_counters();
       "cover_doorbells": test_cover_doorbells();
       "cover_prefetch_hold": test_cover_prefetch_hold();
+      "spec_axil_access": test_spec_axil_access();
+      "spec_read_update": test_spec_read_update();
+      "spec_enable_abort_done": test_spec_enable_abort_done();
+      "spec_abort_counts": test_spec_abort_counts();
+      "spec_malformed_prefetch": test_spec_malformed_prefetch();
+      "spec_slot_rewrite": test_spec_slot_rewrite();
+      "spec_stray_response": test_spec_stray_response();
       "gls_gemm": test_gls_gemm();
       default: fail($sformatf("unknown test %s", name));
     endcase
@@ -980,6 +988,8 @@ class tb_env #(
     vif.hold_a        = 1'b0;
     vif.hold_b        = 1'b0;
     vif.hold_wr       = 1'b0;
+    vif.stray_a       = 1'b0;
+    vif.stray_b       = 1'b0;
     vif.write_limit   = '1;
     vif.deposit_valid = 1'b0;
     vif.stall_a_pct   = 0;

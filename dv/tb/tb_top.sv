@@ -34,10 +34,16 @@ module tb_top;
   // Design and port models
   // ==========================================================================
   cmx_axil_req_t axil_req;
+  logic          spad_a_rsp_valid;
   logic          rd_a_rsp_valid;
   cmx_rd_rsp_t   rd_a_rsp;
+  logic          spad_b_rsp_valid;
   logic          rd_b_rsp_valid;
   cmx_rd_rsp_t   rd_b_rsp;
+
+  // A test may raise a response that answers no read
+  assign rd_a_rsp_valid = spad_a_rsp_valid || ifc.stray_a;
+  assign rd_b_rsp_valid = spad_b_rsp_valid || ifc.stray_b;
 
   assign axil_req = '{
           aw_addr: ifc.aw_addr,
@@ -85,7 +91,7 @@ module tb_top;
       .req_valid (ifc.rd_a_req_valid),
       .req_ready (ifc.rd_a_req_ready),
       .req       (ifc.rd_a_req),
-      .rsp_valid (rd_a_rsp_valid),
+      .rsp_valid (spad_a_rsp_valid),
       .rsp       (rd_a_rsp),
       .accepted  (ifc.reads_a),
       .open_reads(ifc.open_a)
@@ -100,7 +106,7 @@ module tb_top;
       .req_valid (ifc.rd_b_req_valid),
       .req_ready (ifc.rd_b_req_ready),
       .req       (ifc.rd_b_req),
-      .rsp_valid (rd_b_rsp_valid),
+      .rsp_valid (spad_b_rsp_valid),
       .rsp       (rd_b_rsp),
       .accepted  (ifc.reads_b),
       .open_reads(ifc.open_b)
@@ -141,9 +147,9 @@ module tb_top;
   ) coverage (
       .ifc           (ifc),
       .axil_req      (axil_req),
-      .rd_a_rsp_valid(rd_a_rsp_valid),
+      .rd_a_rsp_valid(spad_a_rsp_valid),
       .rd_a_rsp      (rd_a_rsp),
-      .rd_b_rsp_valid(rd_b_rsp_valid),
+      .rd_b_rsp_valid(spad_b_rsp_valid),
       .rd_b_rsp      (rd_b_rsp),
       .seq_busy      (dut.seq_busy),
       .seq_idle      (dut.seq_idle),
