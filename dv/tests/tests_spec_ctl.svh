@@ -17,7 +17,8 @@ task automatic read_entry(input int slot, output logic [127:0] entry);
   end
 endtask
 
-// Hands the ring back to the tracker after a stretch without it
+// Stops the tracker and lets its last read finish, so that a test owns the
+// read channel and can place a read in a chosen cycle
 task automatic tracker_pause();
   tracker_on = 0;
   wait_cycles(10);
@@ -162,11 +163,16 @@ task automatic sweep_read_at_retire(input string what, input logic [11:0] addr, 
     endcase
     is_new = entry ? value[7:0] == 8'(code) : value == expected;
     if (delta >= new_from && !is_new)
-      fail($sformatf("%s read %0d cycles from S gave 0x%08x, expected the new value", what, delta,
-                     value));
+      fail($sformatf(
+           "%s read %0d cycles from S gave 0x%08x, expected the new value", what, delta, value));
     if (delta < new_from && value != old_value)
-      fail($sformatf("%s read %0d cycles from S gave 0x%08x, expected the old 0x%08x", what, delta,
-                     value, old_value));
+      fail($sformatf(
+           "%s read %0d cycles from S gave 0x%08x, expected the old 0x%08x",
+           what,
+           delta,
+           value,
+           old_value
+           ));
     if (delta == new_from) hit_new = 1;
     if (delta == new_from - 1) hit_old = 1;
 
@@ -222,8 +228,8 @@ task automatic test_spec_enable_abort_done();
       end
     join
     reg_read(RegCtrl, value);
-    $display("SPEC ENABLE write %0d cycles from ABORT_DONE, ENABLE %0d", longint'(taken) -
-             longint'(done), value[0]);
+    $display("SPEC ENABLE write %0d cycles from ABORT_DONE, ENABLE %0d",
+             longint'(taken) - longint'(done), value[0]);
     if (done == 0) fail("ABORT_DONE was never seen");
     else if (taken <= done && value[0])
       fail($sformatf("ENABLE taken %0d cycles before ABORT_DONE", done - taken));
@@ -244,8 +250,9 @@ endtask
 // ============================================================================
 // Entries, interrupts and counters of aborted commands
 // ============================================================================
-task automatic expect_abort_counts(input string what, input int slot, input logic [31:0] counts_old[8],
-                                   input bit started, input bit irq_en);
+task automatic expect_abort_counts(input string what, input int slot,
+                                   input logic [31:0] counts_old[8], input bit started,
+                                   input bit irq_en);
   logic [ 31:0] counts_new[8];
   logic [127:0] entry;
   logic [ 31:0] status;
@@ -265,21 +272,25 @@ task automatic expect_abort_counts(input string what, input int slot, input logi
   if (started) begin
     if (entry[31:16] > exp_entry[slot][31:16] || entry[63:32] > exp_entry[slot][63:32] ||
         entry[95:64] > exp_entry[slot][95:64] || entry[127:96] > exp_entry[slot][127:96])
-      fail($sformatf("%s: counts above the complete command's %s", what, entry_text(
-                     exp_entry[slot])));
+      fail($sformatf("%s: counts above the complete command's %s", what, entry_text(exp_entry[slot])
+           ));
   end
-  if (counts_new[0] != counts_old[0] + 1) fail($sformatf("%s: CNT_COMMANDS did not count it", what));
+  if (counts_new[0] != counts_old[0] + 1)
+    fail($sformatf("%s: CNT_COMMANDS did not count it", what));
   if (counts_new[1] != counts_old[1] + 1) fail($sformatf("%s: CNT_ERRORS did not count it", what));
   if (counts_new[2] != counts_old[2] + entry[63:32]) fail($sformatf("%s: CNT_NANS off", what));
-  if (counts_new[3] != counts_old[3] + entry[95:64]) fail($sformatf("%s: CNT_SUBNORMALS off", what));
-  if (counts_new[4] != counts_old[4] + entry[127:96]) fail($sformatf("%s: CNT_SATURATIONS off", what));
-  if (counts_new[5] != counts_old[5] + 32'(entry[31:16])) fail($sformatf("%s: CNT_SUPPRESSED off", what));
+  if (counts_new[3] != counts_old[3] + entry[95:64])
+    fail($sformatf("%s: CNT_SUBNORMALS off", what));
+  if (counts_new[4] != counts_old[4] + entry[127:96])
+    fail($sformatf("%s: CNT_SATURATIONS off", what));
+  if (counts_new[5] != counts_old[5] + 32'(entry[31:16]))
+    fail($sformatf("%s: CNT_SUPPRESSED off", what));
 endtask
 
 task automatic test_spec_abort_counts();
   cmx_desc_t              desc;
-  logic            [31:0] counts_old [8];
-  logic            [31:0] counts_new  [8];
+  logic            [31:0] counts_old[8];
+  logic            [31:0] counts_new[8];
   logic            [31:0] status;
   longint unsigned        taken;
   longint unsigned        done;
@@ -343,23 +354,23 @@ endtask
 // Next slot behind a malformed head, and the budget from each start
 // ============================================================================
 task automatic test_spec_malformed_prefetch();
-  cmx_desc_t              desc;
-  cmx_desc_t              bad     [$];
-  int                     codes   [$];
-  int                     slots   [$];
-  longint unsigned        read_at [$];
-  longint unsigned        seen    [$];
-  longint unsigned        start;
-  longint unsigned        stamp;
-  longint unsigned        prev;
-  logic            [ 1:0] resp;
-  longint unsigned        taken;
-  int                     first;
-  int                     bad_slot;
+  cmx_desc_t             desc;
+  cmx_desc_t             bad      [$];
+  int                    codes    [$];
+  int                    slots    [$];
+  longint unsigned       read_at  [$];
+  longint unsigned       seen     [$];
+  longint unsigned       start;
+  longint unsigned       stamp;
+  longint unsigned       prev;
+  logic            [1:0] resp;
+  longint unsigned       taken;
+  int                    first;
+  int                    bad_slot;
 
   declare_checked(2, 0);
   engine_start(16'h0000, 4'b0010);
-  vif.rd_latency  = 4;
+  vif.rd_latency = 4;
   vif.stall_a_pct = 0;
   vif.stall_b_pct = 0;
 
@@ -396,9 +407,8 @@ task automatic test_spec_malformed_prefetch();
       while (read_at[slots.size()-1] == 0) begin
         @(posedge vif.clk);
         foreach (slots[i])
-          if (read_at[i] == 0 && vif.rd_a_req_valid &&
-              vif.rd_a_req.addr == ring_base + 16'(slots[i]))
-            read_at[i] = vif.cycle;
+        if (read_at[i] == 0 && vif.rd_a_req_valid && vif.rd_a_req.addr == ring_base + 16'(slots[i]))
+          read_at[i] = vif.cycle;
       end
     end
     begin
@@ -419,11 +429,16 @@ task automatic test_spec_malformed_prefetch();
     $display("SPEC %s retired %0d cycles after reaching the head, next slot read %0d cycles from S",
              code_name(codes[i]), seen[i] - prev, longint'(read_at[i+1]) - longint'(seen[i]));
     if (seen[i] - prev > 16)
-      fail($sformatf("%s retired %0d cycles after reaching the head", code_name(codes[i]),
-                     seen[i] - prev));
+      fail($sformatf(
+           "%s retired %0d cycles after reaching the head", code_name(codes[i]), seen[i] - prev));
     if (read_at[i+1] < seen[i])
-      fail($sformatf("slot after %s read %0d cycles before its retirement", code_name(codes[i]),
-                     seen[i] - read_at[i+1]));
+      fail($sformatf(
+           "slot after %s read %0d cycles before its retirement",
+           code_name(
+               codes[i]
+           ),
+           seen[i] - read_at[i+1]
+           ));
     prev = seen[i];
   end
 
