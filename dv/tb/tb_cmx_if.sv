@@ -45,6 +45,8 @@ interface tb_cmx_if;
   logic                   extra_a;
   logic                   extra_b;
   int unsigned            write_limit;
+  logic                   stray_a;
+  logic                   stray_b;
 
   // scratchpad statistics
   int unsigned            reads_a;
