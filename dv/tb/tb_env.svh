@@ -848,6 +848,7 @@ class tb_env #(
   `include "tests_errors.svh"
   `include "tests_cover.svh"
   `include "tests_gls.svh"
+  `include "tests_sweep.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -917,6 +918,10 @@ class tb_env #(
       "cover_doorbells": test_cover_doorbells();
       "cover_prefetch_hold": test_cover_prefetch_hold();
       "gls_gemm": test_gls_gemm();
+      "sweep_long": test_sweep_long();
+      "sweep_conv_wide": test_sweep_conv_wide();
+      "sweep_read_faults": test_sweep_read_faults();
+      "sweep_abort_drain": test_sweep_abort_drain();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
