@@ -315,13 +315,15 @@ class tb_env #(
     int           code;
     int           epoch;
 
+    // A reset ends the check at once, so that no read of the old entry can
+    // take the first cycles after the release from the test
     epoch      = reset_epoch;
     seen[31:0] = entry_word0[slot];
     for (int w = 1; w < 4; w++) begin
       read_entry_word(slot, w, word);
+      if (epoch != reset_epoch) return;
       seen[32*w+:32] = word;
     end
-    if (epoch != reset_epoch) return;
     code = int'(seen[7:0]);
 
     if (code == ST_ABORTED) begin
@@ -363,7 +365,8 @@ class tb_env #(
         if (epoch == reset_epoch && tracker_on) begin
           if (resp == AxiRespOkay) begin
             note_head(value[6:0], taken);
-            if (pending_entries.size() != 0) check_entry(pending_entries.pop_front());
+            if (pending_entries.size() != 0 && epoch == reset_epoch)
+              check_entry(pending_entries.pop_front());
           end else if (resp != RespLost) begin
             fail("RING_HEAD read answered SLVERR");
           end
