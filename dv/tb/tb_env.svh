@@ -925,6 +925,7 @@ class tb_env #(
       "sweep_conv_wide": test_sweep_conv_wide();
       "sweep_read_faults": test_sweep_read_faults();
       "sweep_abort_drain": test_sweep_abort_drain();
+      "sweep_reset_random": test_sweep_reset_random();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

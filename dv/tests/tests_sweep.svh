@@ -156,8 +156,13 @@ task automatic test_sweep_conv_wide();
   int unsigned kw;
   int unsigned stride;
   int unsigned dilation;
+  int unsigned ch;
+  int unsigned n;
+  int unsigned pad_top;
+  int unsigned pad_left;
   int unsigned taps;
   int unsigned pixels;
+  longint      cost;
 
   engine_start(16'h0000);
   axil_gap_max = 5;
@@ -172,27 +177,13 @@ task automatic test_sweep_conv_wide();
         kw = ($urandom_range(1, 0) == 0) ? 7 : $urandom_range(6, 5);
         stride = $urandom_range(4, 3);
         dilation = $urandom_range(4, 2);
-        shape = conv_shape(
-            1,
-            1,
-            $urandom_range(
-                40, 1
-            ),
-            $urandom_range(
-                3 * Dim, 1
-            ),
-            kh,
-            kw,
-            stride,
-            dilation,
-            $urandom_range(
-                7, 0
-            ),
-            $urandom_range(
-                7, 0)
-        );
-        shape.height = least_size(dilation * (kh - 1) + 1, shape.pad_top) + $urandom_range(12, 0);
-        shape.width = least_size(dilation * (kw - 1) + 1, shape.pad_left) + $urandom_range(12, 0);
+        ch = $urandom_range(40, 1);
+        n = $urandom_range(3 * Dim, 1);
+        pad_top = $urandom_range(7, 0);
+        pad_left = $urandom_range(7, 0);
+        shape = conv_shape(1, 1, ch, n, kh, kw, stride, dilation, pad_top, pad_left);
+        shape.height = least_size(dilation * (kh - 1) + 1, pad_top) + $urandom_range(12, 0);
+        shape.width = least_size(dilation * (kw - 1) + 1, pad_left) + $urandom_range(12, 0);
       end
       // derived K at or just below 65,536 on a small image
       1: begin
@@ -200,23 +191,10 @@ task automatic test_sweep_conv_wide();
         kw = $urandom_range(7, 1);
         stride = $urandom_range(4, 1);
         dilation = $urandom_range(4, 1);
-        shape = conv_shape(
-            1,
-            1,
-            1,
-            $urandom_range(
-                Dim, 1
-            ),
-            kh,
-            kw,
-            stride,
-            dilation,
-            $urandom_range(
-                3, 0
-            ),
-            $urandom_range(
-                3, 0)
-        );
+        n = $urandom_range(Dim, 1);
+        pad_top = $urandom_range(3, 0);
+        pad_left = $urandom_range(3, 0);
+        shape = conv_shape(1, 1, 1, n, kh, kw, stride, dilation, pad_top, pad_left);
         shape.height = $urandom_range(4, 1);
         shape.width = $urandom_range(4, 1);
         taps = shape.kh * shape.kw;
@@ -229,14 +207,10 @@ task automatic test_sweep_conv_wide();
       end
       // 4,096 output pixels
       2: begin
-        if ($urandom_range(1, 0) == 0)
-          shape = conv_shape(
-              64, 64, $urandom_range(6, 1), $urandom_range(Dim + 2, 1), 3, 3, 1, 1, 1, 1
-          );
-        else
-          shape = conv_shape(
-              1, 4096, $urandom_range(6, 1), $urandom_range(Dim + 2, 1), 1, 3, 1, 1, 0, 1
-          );
+        ch = $urandom_range(6, 1);
+        n  = $urandom_range(Dim + 2, 1);
+        if ($urandom_range(1, 0) == 0) shape = conv_shape(64, 64, ch, n, 3, 3, 1, 1, 1, 1);
+        else shape = conv_shape(1, 4096, ch, n, 1, 3, 1, 1, 0, 1);
       end
       // INT4 with odd channel and column counts
       3: begin
@@ -244,27 +218,13 @@ task automatic test_sweep_conv_wide();
         kw = $urandom_range(7, 1);
         stride = $urandom_range(4, 1);
         dilation = $urandom_range(4, 1);
-        shape = conv_shape(
-            1,
-            1,
-            odd_range(
-                99, 1
-            ),
-            odd_range(
-                3 * Dim, 1
-            ),
-            kh,
-            kw,
-            stride,
-            dilation,
-            $urandom_range(
-                7, 0
-            ),
-            $urandom_range(
-                7, 0)
-        );
-        shape.height = least_size(dilation * (kh - 1) + 1, shape.pad_top) + $urandom_range(8, 0);
-        shape.width = least_size(dilation * (kw - 1) + 1, shape.pad_left) + $urandom_range(8, 0);
+        ch = odd_range(99, 1);
+        n = odd_range(3 * Dim, 1);
+        pad_top = $urandom_range(7, 0);
+        pad_left = $urandom_range(7, 0);
+        shape = conv_shape(1, 1, ch, n, kh, kw, stride, dilation, pad_top, pad_left);
+        shape.height = least_size(dilation * (kh - 1) + 1, pad_top) + $urandom_range(8, 0);
+        shape.width = least_size(dilation * (kw - 1) + 1, pad_left) + $urandom_range(8, 0);
         shape.in_fmt = IN_I8_I4;
       end
       default: begin
@@ -282,14 +242,10 @@ task automatic test_sweep_conv_wide();
     end
 
     // bound the run length to about 70,000 wavefronts
-    pixels = conv_fit(shape.height, shape.kh, shape.stride, shape.dilation, shape.pad_top) *
-        conv_fit(shape.width, shape.kw, shape.stride, shape.dilation, shape.pad_left);
-    if (kind == 0 && ceil_div(
-            pixels, Dim
-        ) * ceil_div(
-            shape.n, Dim
-        ) * shape.kh * shape.kw * shape.ch > 70000)
-      shape.n = Dim;
+    pixels = conv_fit(shape.height, kh, stride, dilation, pad_top) *
+        conv_fit(shape.width, kw, stride, dilation, pad_left);
+    cost = ceil_div(pixels, Dim) * ceil_div(shape.n, Dim) * kh * kw * shape.ch;
+    if (kind == 0 && cost > 70000) shape.n = Dim;
 
     desc = conv_build(shape);
     random_clamps(desc);
@@ -304,11 +260,11 @@ endtask
 // ============================================================================
 // A beat of the A, B or parameter region, often the last one
 function automatic longint fault_beat(input cmx_desc_t desc);
-  longint low;
-  longint high;
-  case ($urandom_range(
-      3, 0
-  ))
+  longint      low;
+  longint      high;
+  int unsigned region;
+  region = $urandom_range(3, 0);
+  case (region)
     0, 1: begin
       low  = desc.a_base;
       high = a_end(desc);
@@ -386,6 +342,7 @@ task automatic test_sweep_abort_drain();
   int unsigned     writes_start;
   int unsigned     total;
   int unsigned     target;
+  int unsigned     point;
   int              bad          [$];
   int              slot;
   int unsigned     must_int = 0;
@@ -408,9 +365,8 @@ task automatic test_sweep_abort_drain();
     doorbell(start, 0);
 
     total = write_beats(desc);
-    case ($urandom_range(
-        3, 0
-    ))
+    point = $urandom_range(3, 0);
+    case (point)
       0, 1: begin
         target = total - $urandom_range((total < Dim) ? total - 1 : Dim, 0);
         while (vif.writes - writes_start < target && vif.cycle - start < 20000) @(posedge vif.clk);
@@ -447,4 +403,68 @@ task automatic test_sweep_abort_drain();
   end
   result_note = $sformatf(" abort_done<=%0d", worst);
   declare_checked(must_int, must_fp8);
+endtask
+
+// ============================================================================
+// Resets at random points under mixed traffic
+// ============================================================================
+task automatic test_sweep_reset_random();
+  cmx_desc_t       desc;
+  longint unsigned start;
+  longint unsigned taken;
+  int unsigned     latency;
+  int unsigned     writes_start;
+  int unsigned     commands;
+  int unsigned     target;
+  int unsigned     point;
+  int              bad          [$];
+  string           what;
+
+  engine_start(16'h0000);
+  latency = vif.rd_latency;
+  for (int round = 0; round < 10; round++) begin
+    random_traffic();
+    vif.rd_latency = ($urandom_range(2, 0) == 0) ? $urandom_range(20, 1) : latency;
+
+    commands = $urandom_range(4, 2);
+    for (int i = 0; i < int'(commands); i++) begin
+      desc = ($urandom_range(2, 0) == 0) ? random_conv(1) : random_gemm(2, 150, 1);
+      if ($urandom_range(4, 0) == 0) begin
+        bad.push_back(int'(fault_beat(desc)));
+        cmx_spad_set_bad(bad[$], 1);
+      end
+      stage(desc);
+    end
+    writes_start = vif.writes;
+    doorbell(start, 0);
+
+    point = $urandom_range(3, 0);
+    case (point)
+      0: begin
+        what   = "after writes";
+        target = $urandom_range(6 * Dim, 1);
+        while (vif.writes - writes_start < target && vif.cycle - start < 20000) @(posedge vif.clk);
+      end
+      1: begin
+        what = "after cycles";
+        wait_cycles($urandom_range(600, 0));
+      end
+      2: begin
+        what = "while aborting";
+        wait_cycles($urandom_range(400, 0));
+        abort_write(taken);
+        wait_cycles($urandom_range(30, 0));
+      end
+      default: begin
+        what = "in the first cycles";
+        wait_cycles($urandom_range(6, 0));
+      end
+    endcase
+    pulse_reset($urandom_range(6, 1));
+    vif.rd_latency = latency;
+    foreach (bad[j]) cmx_spad_set_bad(bad[j], 0);
+    bad.delete();
+    after_reset(what);
+  end
+  declare_checked(10, 0);
 endtask
