@@ -926,6 +926,7 @@ class tb_env #(
       "sweep_read_faults": test_sweep_read_faults();
       "sweep_abort_drain": test_sweep_abort_drain();
       "sweep_reset_random": test_sweep_reset_random();
+      "sweep_enable_toggle": test_sweep_enable_toggle();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

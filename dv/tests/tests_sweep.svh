@@ -468,3 +468,56 @@ task automatic test_sweep_reset_random();
   end
   declare_checked(10, 0);
 endtask
+
+// ============================================================================
+// ENABLE cleared and set at random under traffic
+// ============================================================================
+task automatic expect_quiet(input int unsigned cycles);
+  repeat (cycles) begin
+    @(posedge vif.clk);
+    if (vif.rd_a_req_valid || vif.rd_b_req_valid || vif.wr_req_valid)
+      fail("request presented while ENABLE is clear and the engine is idle");
+  end
+endtask
+
+task automatic test_sweep_enable_toggle();
+  longint unsigned taken;
+  bit              staged_all = 0;
+  int unsigned     pauses = 0;
+
+  engine_start(16'h0000);
+  axil_gap_max = 4;
+  fork
+    begin
+      for (int i = 0; i < 30; i++) begin
+        if (i % 6 == 0) random_traffic();
+        if (alloc_next > 32'hA000) begin
+          doorbell(taken);
+          conv_recycle();
+        end
+        stage(($urandom_range(5, 0) == 0) ? random_conv(1) : random_gemm(2, 120, 1));
+        if ($urandom_range(2, 0) != 0) doorbell(taken);
+        wait_cycles($urandom_range(150, 0));
+      end
+      doorbell(taken);
+      staged_all = 1;
+    end
+    begin
+      while (!staged_all) begin
+        wait_cycles($urandom_range(400, 20));
+        reg_write(RegCtrl, 32'h0);
+        pauses++;
+        if ($urandom_range(1, 0) == 0) begin
+          wait_idle(200000);
+          expect_quiet($urandom_range(60, 5));
+        end else begin
+          wait_cycles($urandom_range(30, 0));
+        end
+        reg_write(RegCtrl, 32'h1);
+      end
+    end
+  join
+  wait_retired();
+  result_note = $sformatf(" pauses=%0d", pauses);
+  declare_checked(staged_int, staged_fp8);
+endtask
