@@ -56,7 +56,8 @@ TESTS_DIM8 := regs doorbell coincident \
               cover_counters cover_doorbells cover_prefetch_hold \
               sweep_long.1 sweep_long.2 sweep_conv_wide.1 sweep_conv_wide.2 \
               sweep_read_faults.1 sweep_read_faults.2 sweep_abort_drain.1 sweep_abort_drain.2 \
-              sweep_reset_random.1 sweep_reset_random.2 sweep_enable_toggle.1 sweep_enable_toggle.2
+              sweep_reset_random.1 sweep_reset_random.2 sweep_enable_toggle.1 sweep_enable_toggle.2 \
+              sweep_axil_backpressure.1 sweep_axil_backpressure.2
 TESTS_DIM32 := regs gemm_single gemm_edge gemm_k1_m33 gemm_rand.1 conv_rand.1 inplace \
                fp8_rand.1 fp8_formats float_round fp8_nan_rows fp32_wide \
                param_edge validation desc_budget reset_traffic prefetch_pause abort_stalled \

@@ -31,6 +31,7 @@ class tb_env #(
   // AXI4-Lite driver
   // ==========================================================================
   int unsigned axil_gap_max;
+  int unsigned axil_ready_gap_max;
 
   // Ticket locks keep the channels fair between the tracker and the tests
   int unsigned wr_ticket_next;
@@ -43,6 +44,7 @@ class tb_env #(
                             input int gap = -1);
     int unsigned ticket;
     int unsigned idle;
+    int unsigned hold;
     bit          accepted;
     bit          finished;
 
@@ -60,6 +62,7 @@ class tb_env #(
     vif.b_ready  <= 1'b1;
     resp     = RespLost;
     taken    = 0;
+    hold     = 0;
     accepted = 0;
     finished = 0;
     while (!finished) begin
@@ -73,7 +76,12 @@ class tb_env #(
           vif.aw_valid <= 1'b0;
           vif.w_valid  <= 1'b0;
           note_write_taken(addr, data);
+          if (axil_ready_gap_max != 0) hold = $urandom_range(axil_ready_gap_max, 0);
+          if (hold != 0) vif.b_ready <= 1'b0;
         end
+      end else if (hold != 0) begin
+        hold--;
+        if (hold == 0) vif.b_ready <= 1'b1;
       end else if (vif.axil_rsp.b_valid) begin
         resp     = vif.axil_rsp.b_resp;
         finished = 1;
@@ -90,6 +98,7 @@ class tb_env #(
                            input int gap = -1);
     int unsigned ticket;
     int unsigned idle;
+    int unsigned hold;
     bit          accepted;
     bit          finished;
 
@@ -104,6 +113,7 @@ class tb_env #(
     resp     = RespLost;
     data     = '0;
     taken    = 0;
+    hold     = 0;
     accepted = 0;
     finished = 0;
     while (!finished) begin
@@ -115,7 +125,12 @@ class tb_env #(
           accepted = 1;
           taken    = vif.cycle;
           vif.ar_valid <= 1'b0;
+          if (axil_ready_gap_max != 0) hold = $urandom_range(axil_ready_gap_max, 0);
+          if (hold != 0) vif.r_ready <= 1'b0;
         end
+      end else if (hold != 0) begin
+        hold--;
+        if (hold == 0) vif.r_ready <= 1'b1;
       end else if (vif.axil_rsp.r_valid) begin
         data     = vif.axil_rsp.r_data;
         resp     = vif.axil_rsp.r_resp;
@@ -927,6 +942,7 @@ class tb_env #(
       "sweep_abort_drain": test_sweep_abort_drain();
       "sweep_reset_random": test_sweep_reset_random();
       "sweep_enable_toggle": test_sweep_enable_toggle();
+      "sweep_axil_backpressure": test_sweep_axil_backpressure();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1031,6 +1047,8 @@ class tb_env #(
       region_hi[slot]     = 0;
       desc_reads[slot]    = 0;
     end
+
+    axil_ready_gap_max = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "gemm_single";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

@@ -521,3 +521,26 @@ task automatic test_sweep_enable_toggle();
   result_note = $sformatf(" pauses=%0d", pauses);
   declare_checked(staged_int, staged_fp8);
 endtask
+
+// ============================================================================
+// AXI4-Lite responses held back by the master
+// ============================================================================
+task automatic test_sweep_axil_backpressure();
+  cmx_desc_t desc;
+  logic [31:0] value;
+
+  engine_start(16'h0000, 4'b0011);
+  axil_gap_max       = 4;
+  axil_ready_gap_max = 8;
+  for (int i = 0; i < 20; i++) begin
+    if (i % 5 == 0) random_traffic();
+    if (alloc_next > 32'hA000) conv_recycle();
+    desc        = ($urandom_range(3, 0) == 0) ? random_conv(1) : random_gemm(2, 150, 1);
+    desc.irq_en = 1'($urandom);
+    submit(desc);
+    if ($urandom_range(2, 0) == 0) reg_read(RegCntCommands, value);
+    if ($urandom_range(2, 0) == 0) reg_write(RegIntStatus, 32'h3);
+  end
+  wait_retired();
+  declare_checked(staged_int, staged_fp8);
+endtask
