@@ -31,6 +31,7 @@ class tb_env #(
   // AXI4-Lite driver
   // ==========================================================================
   int unsigned axil_gap_max;
+  int unsigned axil_ready_gap_max;
 
   // Ticket locks keep the channels fair between the tracker and the tests
   int unsigned wr_ticket_next;
@@ -43,6 +44,7 @@ class tb_env #(
                             input int gap = -1);
     int unsigned ticket;
     int unsigned idle;
+    int unsigned hold;
     bit          accepted;
     bit          finished;
 
@@ -60,6 +62,7 @@ class tb_env #(
     vif.b_ready  <= 1'b1;
     resp     = RespLost;
     taken    = 0;
+    hold     = 0;
     accepted = 0;
     finished = 0;
     while (!finished) begin
@@ -73,7 +76,12 @@ class tb_env #(
           vif.aw_valid <= 1'b0;
           vif.w_valid  <= 1'b0;
           note_write_taken(addr, data);
+          if (axil_ready_gap_max != 0) hold = $urandom_range(axil_ready_gap_max, 0);
+          if (hold != 0) vif.b_ready <= 1'b0;
         end
+      end else if (hold != 0) begin
+        hold--;
+        if (hold == 0) vif.b_ready <= 1'b1;
       end else if (vif.axil_rsp.b_valid) begin
         resp     = vif.axil_rsp.b_resp;
         finished = 1;
@@ -90,6 +98,7 @@ class tb_env #(
                            input int gap = -1);
     int unsigned ticket;
     int unsigned idle;
+    int unsigned hold;
     bit          accepted;
     bit          finished;
 
@@ -104,6 +113,7 @@ class tb_env #(
     resp     = RespLost;
     data     = '0;
     taken    = 0;
+    hold     = 0;
     accepted = 0;
     finished = 0;
     while (!finished) begin
@@ -115,7 +125,12 @@ class tb_env #(
           accepted = 1;
           taken    = vif.cycle;
           vif.ar_valid <= 1'b0;
+          if (axil_ready_gap_max != 0) hold = $urandom_range(axil_ready_gap_max, 0);
+          if (hold != 0) vif.r_ready <= 1'b0;
         end
+      end else if (hold != 0) begin
+        hold--;
+        if (hold == 0) vif.r_ready <= 1'b1;
       end else if (vif.axil_rsp.r_valid) begin
         data     = vif.axil_rsp.r_data;
         resp     = vif.axil_rsp.r_resp;
@@ -315,13 +330,15 @@ class tb_env #(
     int           code;
     int           epoch;
 
+    // A reset ends the check at once, so that no read of the old entry can
+    // take the first cycles after the release from the test
     epoch      = reset_epoch;
     seen[31:0] = entry_word0[slot];
     for (int w = 1; w < 4; w++) begin
       read_entry_word(slot, w, word);
+      if (epoch != reset_epoch) return;
       seen[32*w+:32] = word;
     end
-    if (epoch != reset_epoch) return;
     code = int'(seen[7:0]);
 
     if (code == ST_ABORTED) begin
@@ -363,7 +380,8 @@ class tb_env #(
         if (epoch == reset_epoch && tracker_on) begin
           if (resp == AxiRespOkay) begin
             note_head(value[6:0], taken);
-            if (pending_entries.size() != 0) check_entry(pending_entries.pop_front());
+            if (pending_entries.size() != 0 && epoch == reset_epoch)
+              check_entry(pending_entries.pop_front());
           end else if (resp != RespLost) begin
             fail("RING_HEAD read answered SLVERR");
           end
@@ -867,6 +885,7 @@ class tb_env #(
   `include "tests_spec_ctl.svh"
   `include "tests_gls.svh"
   `include "tests_spec_data.svh"
+  `include "tests_sweep.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -948,6 +967,13 @@ class tb_env #(
       "write_order": test_write_order();
       "overlap_inputs": test_overlap_inputs();
       "poison_counts": test_poison_counts();
+      "sweep_long": test_sweep_long();
+      "sweep_conv_wide": test_sweep_conv_wide();
+      "sweep_read_faults": test_sweep_read_faults();
+      "sweep_abort_drain": test_sweep_abort_drain();
+      "sweep_reset_random": test_sweep_reset_random();
+      "sweep_enable_toggle": test_sweep_enable_toggle();
+      "sweep_axil_backpressure": test_sweep_axil_backpressure();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1057,6 +1083,8 @@ class tb_env #(
       region_hi[slot]     = 0;
       desc_reads[slot]    = 0;
     end
+
+    axil_ready_gap_max = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "gemm_single";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
