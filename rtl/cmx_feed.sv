@@ -35,6 +35,27 @@ module cmx_feed #(
   import cmx_pkg::*;
 
   localparam int unsigned Dim = Cfg.dim;
+  localparam int unsigned FlushLatency = PeControlLatency;
+
+  // --------------------------------------------------------------------------
+  // Launch hold after flush
+  // --------------------------------------------------------------------------
+  // The PEs take a flush FlushLatency cycles late and would remove a wavefront
+  // that reached them sooner. A launch in the flush cycle is cleared from the
+  // launch register, and launches are held for the FlushLatency - 1 cycles
+  // after it. The hold is registered so that flush adds no path to the pops.
+  logic [FlushLatency-3:0] flush_age_q;
+  logic                    launch_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_age_q   <= '0;
+      launch_hold_q <= 1'b0;
+    end else begin
+      flush_age_q   <= (FlushLatency - 2)'({flush_age_q, flush});
+      launch_hold_q <= flush || flush_age_q != '0;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Launch decision
@@ -45,7 +66,7 @@ module cmx_feed #(
   logic tile_poison;
   logic poison_next;
 
-  assign may_launch  = !a_col_last || drain_credit;
+  assign may_launch  = (!a_col_last || drain_credit) && !launch_hold_q;
   assign a_col_ready = b_row_valid && may_launch;
   assign b_row_ready = a_col_valid && may_launch;
   assign launch      = a_col_valid && b_row_valid && may_launch;
@@ -172,6 +193,21 @@ module cmx_feed #(
                    clocked_q && !rst_n |-> !wf_launch && !launch_flags.valid
                    && g_flag_chain.flag_line == '0)
   else $error("cmx_feed: wavefront during reset");
+
+  // Flush gap, checked against a flush history of its own
+  logic [FlushLatency-1:0] flush_past_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_past_q <= '0;
+    else flush_past_q <= {flush_past_q[FlushLatency-2:0], flush};
+  end
+
+  initial
+    assert (FlushLatency >= 3)
+    else $fatal(1, "cmx_feed: the launch hold needs a flush latency of three or more");
+
+  assert property (@(posedge clk) disable iff (!rst_n) flush_past_q != '0 |-> wf_flags == '0)
+  else $error("cmx_feed: wavefront sent before the PEs have taken flush");
 `endif
 
 endmodule

@@ -30,7 +30,7 @@ module cmx_pe_array
   // Control reaches a PE through a root flop, a row copy and a group copy
   localparam int unsigned GroupSize = 8;
   localparam int unsigned Groups = Dim / GroupSize;
-  localparam int unsigned ControlLatency = 3;
+  localparam int unsigned ControlLatency = PeControlLatency;
 
   // One entry per cycle of decision-to-push latency, plus the one being popped
   localparam int unsigned DrainDepth = ControlLatency + 1;

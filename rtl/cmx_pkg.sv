@@ -48,6 +48,9 @@ package cmx_pkg;
   localparam int unsigned DimCntWidth = 6;  // counts 0..DimMax
   localparam int unsigned DimIdxWidth = 5;  // indexes 0..DimMax-1
 
+  // Cycles from the array's control root to the PEs
+  localparam int unsigned PeControlLatency = 3;
+
   // ==========================================================================
   // Command limits
   // ==========================================================================
