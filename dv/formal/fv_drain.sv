@@ -81,8 +81,9 @@ module fv_drain
   // ==========================================================================
   // Environment
   // ==========================================================================
-  // Columns of one tile run from first to last, and a flush comes only when
-  // the stages in front of the feed are quiet.
+  // Columns of one tile run from first to last. Columns may be offered in any
+  // cycle around a flush, and the feed must hold them until the PEs have
+  // taken it.
   logic in_tile_q;
   logic init_q = 1'b1;
 
@@ -94,8 +95,7 @@ module fv_drain
     else if (a_col_valid && a_col_ready) in_tile_q <= !a_col_last;
   end
 
-  // The PEs see flush three cycles late, so no column follows a flush within
-  // four cycles, as none does once the sequencer has flushed.
+  // Cycles since the last flush, saturating at 7
   logic [2:0] since_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -106,10 +106,7 @@ module fv_drain
 
   always_comb begin
     if (init_q) assume (!rst_n);
-    if (rst_n && a_col_valid) begin
-      assume (a_col_first == !in_tile_q);
-      assume (!flush && since_flush_q >= 3'd4);
-    end
+    if (rst_n && a_col_valid) assume (a_col_first == !in_tile_q);
   end
 
   // ==========================================================================
@@ -162,5 +159,9 @@ module fv_drain
   // drain FIFO
   assert property (@(posedge clk) !rst_n || flush_any || !u_array.push_valid ||
                    (live_q[Dim-1] == '1 && u_array.push_ready));
+
+  // No wavefront reaches the array before the PEs have taken a flush
+  assert property (@(posedge clk) !rst_n || since_flush_q >= 3'(PeControlLatency) ||
+                   wf_flags == '0);
 
 endmodule
