@@ -213,7 +213,8 @@ and ``b_row_err`` over the tile and is meaningful with ``last``.
 ``wf_flags.fp`` is set on every wavefront launched while ``cmd.in_fmt`` is
 E4M3 x E4M3, so the input format travels with the operands. Every flag is
 low on a cycle without a launch. ``wf_launch`` pulses once per launched
-wavefront.
+wavefront. In the two cycles after ``flush`` the feed neither launches nor
+pops, so columns and rows offered then wait in the staging (section 8.3).
 
 8 PE array
 ==========
@@ -307,14 +308,21 @@ macro of 32 or more words would stand mostly empty at a depth of four.
 
 The PE control state clears at the third clock edge after the one that
 samples ``flush``. No wavefront may reach the array in the three cycles
-after ``flush``, because the PE flush would remove it. ``cmx_top`` meets
-this, since the flush ends an abort and no operands reach ``cmx_feed``
-before the next command has been fetched and its reads returned. The drain
-state and the FIFO are held clear from ``flush`` until the PEs have taken
-it, so a capture still in flight starts no drain, and the array presents no
-drain row from the cycle after ``flush``. Shifts already on their way
-through the tree still move the shadow registers, but their rows are not
-pushed.
+after ``flush``, because the PE flush would remove it. ``cmx_feed`` keeps
+this gap by construction. It clears its launch register and flag delay
+line on ``flush``, which drops a launch made in the flush cycle, and holds
+launches and pops in the two cycles that follow. A wavefront launched in
+the third cycle after ``flush`` reaches row 0 in the fourth. The hold is
+taken from a register (``launch_hold_q``), so ``flush`` adds no path to the
+pops, and it costs no throughput outside an abort. Assertions at the ends of
+``cmx_feed`` and ``cmx_pe_array`` check the gap, and so does the drain proof
+of section 11.
+
+The drain state and the FIFO are held clear from ``flush`` until the PEs
+have taken it, so a capture still in flight starts no drain, and the array
+presents no drain row from the cycle after ``flush``. Shifts already on
+their way through the tree still move the shadow registers, but their rows
+are not pushed.
 
 9 Post-processing and writer
 ============================
@@ -522,7 +530,8 @@ the following table.
      - Bounded
      - 12 cycles
    * - No capture overwrites a shadow that has not yet shifted on. Every
-       drained row was captured and finds room in the drain FIFO
+       drained row was captured and finds room in the drain FIFO. No
+       wavefront reaches the array in the three cycles after a flush
      - ``cmx_feed`` with ``cmx_pe_array``
      - DIM 8
      - Bounded
@@ -549,14 +558,15 @@ from validation. The writer proof is bounded because its address path did
 not close by induction or PDR within the time limit.
 
 The drain proof sets operand data to zero and drops the accumulators, which
-do not reach the drain control. No column follows a flush within four
-cycles, because the PEs see the flush three cycles late. The drain proof is
-bounded because PDR did not close on the distributed drain control within
-the time limit. The counter proof cuts the per-row
+do not reach the drain control. Columns and flushes are free inputs, so a
+column can be offered in the flush cycle and in every cycle after it. The
+drain proof is bounded because PDR did not close on the distributed drain
+control within the time limit. The counter proof cuts the per-row
 saturation tally of ``cmx_post`` to a free value.
 
 Each property is also written as a concurrent assertion in a checker under
-``dv/bind``, bound into every instance of its unit. In simulation the
-checkers compare against reference queues instead of tags. The abort
-checker applies the 300-cycle bound of the specification only to aborts
-whose ports met the stall limits above.
+``dv/bind``, bound into every instance of its unit. The flush gap is the
+exception, and its concurrent form is the assertion at the end of
+``cmx_feed``. In simulation the checkers compare against reference queues
+instead of tags. The abort checker applies the 300-cycle bound of the
+specification only to aborts whose ports met the stall limits above.
