@@ -9,7 +9,9 @@ The architecture was worked through by reviewers who had no part in it,
 with concrete cases for ordinary operation, for limits, errors and mode
 changes, and for the budgets. Each finding below was shown with a failing
 case. The table gives the case, its severity, the fix now in the design and
-the test or run that covers it.
+the test or run that covers it. Plain names are top-level tests of
+``make test``, names that start with ``tb_`` are unit testbenches, and proofs
+are run by ``make formal``.
 
 .. list-table:: Findings of the first review
    :header-rows: 1
@@ -34,7 +36,8 @@ the test or run that covers it.
      - high
      - Three flop slots, one refilled while two are consumed. B FIFO of 32
        rows.
-     - ``util``, ``util_stall`` (``make test-util``)
+     - ``util``, ``util_stall`` at DIM 32 with a read latency of 4
+       (``make test-util``)
    * - 3
      - A parameter set was freed when the drain ended, while rows still in
        the post-processing pipeline read it (M = 8, K = 64, N = 1024, FP32
@@ -48,7 +51,8 @@ the test or run that covers it.
      - medium
      - The writer places a short row at byte ``(n0 x out_bytes) mod 32``
        with shifted strobes.
-     - The top-level suite at DIM 8
+     - At DIM 8, with several n tiles per command: ``gemm_multi`` (INT8),
+       ``fp32_wide`` (FP32 and BF16) and ``gemm_k1_m33`` (E4M3)
    * - 5
      - The edge column fetched DIM/4 parameter beats and read past the
        table, wrapping at the scratchpad end. Padded rows were counted as
@@ -72,7 +76,8 @@ the test or run that covers it.
      - medium
      - ``end = base + (rows - 1) x stride + row_beats`` in at least 40
        bits, and the pixel stride is checked.
-     - ``region_edges``, ``region_long_k``, ``conv_region_end``
+     - ``region_edges``, ``region_long_k``, ``conv_region_end``, and
+       ``conv_validation`` for the pixel stride
    * - 8
      - Abort left the drain credit, token FIFOs, transpose slots, B FIFO and
        parameter sets with stale contents, so the next command hung or used
@@ -89,21 +94,27 @@ the test or run that covers it.
      - Abort is a sequencer state with one retire path. Verdicts during the
        abort are dropped, and ``ABORT_DONE`` waits for presented requests,
        open reads and validation.
-     - ``abort_sweep``, ``err_abort_points``, ``err_abort_retire``
+     - ``abort_sweep``, ``err_abort_points``, ``err_abort_retire``,
+       ``abort_stalled`` and the sequencer retire proof (``seq_retire``)
    * - 10
      - ``RING_HEAD`` writes were not checked, so head = 0x40 on an empty
        ring ran 64 stale descriptors.
      - medium
      - A head write is taken only while disabled and idle and only if it
        moves forward and not past the tail.
-     - ``doorbell``, ``err_doorbells``
+     - ``doorbell``, ``err_doorbells``. Partly: the head check is run
+       with heads one slot past the tail, and the failing case itself
+       (head 0x40 on an empty ring) is not run.
    * - 11
      - A 32-bit per-command NaN count wrapped to zero with stride-0 all-NaN
        operands.
      - low
      - Every counter saturates.
-     - Assertions in ``cmx_csr``, ``cmx_stage_a``, ``cmx_stage_b``,
-       ``cmx_post`` and ``cmx_writer`` (no test reaches 2^32 events)
+     - The counter proof (``counters``) and the saturation assertions in
+       simulation. ``cover_counters`` saturates the register counters from
+       deposited values. Partly: no simulation reaches 2^32 events, so the
+       per-command counts of the failing case are covered by the proof
+       alone.
 
 The reviewers also recomputed budgets that hold: the 54-bit accumulator,
 the descriptor size (188 bits for GEMM and 241 for CONV), the abort time,
