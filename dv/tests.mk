@@ -174,10 +174,12 @@ $(BUILD)/dim32/results/%.res: $(BUILD)/dim32/Vtb_top tb-force
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-$(BUILD)/tb/unit/%/Vtb: dv/unit/%.sv $(RTL_SRC) $(BIND_SRC) $(MODEL) $(MODEL_H) dv/coverage.vlt
+UNIT_INC := $(wildcard dv/unit/*.svh)
+
+$(BUILD)/tb/unit/%/Vtb: dv/unit/%.sv $(UNIT_INC) $(RTL_SRC) $(BIND_SRC) $(MODEL) $(MODEL_H) dv/coverage.vlt
 	@mkdir -p $(@D)
 	@echo "build $*"
-	@$(VERILATOR) $(TB_VFLAGS) --top-module $* --Mdir $(@D)/obj -o $(CURDIR)/$@ \
+	@$(VERILATOR) $(TB_VFLAGS) -Idv/unit --top-module $* --Mdir $(@D)/obj -o $(CURDIR)/$@ \
 	  $(RTL_SRC) $(BIND_SRC) dv/unit/$*.sv $(MODEL) > $(@D)/build.log 2>&1 || \
 	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 

@@ -11,8 +11,6 @@ module tb_cmx_pe_drain_bench #(
 );
   import cmx_pkg::*;
 
-  localparam cmx_cfg_t Cfg = cmx_cfg(Dim);
-  localparam int unsigned AccWidth = Cfg.acc_width;
   localparam int unsigned Watchdog = 5000;
   localparam int unsigned MaxStall = 40;
 
@@ -26,242 +24,45 @@ module tb_cmx_pe_drain_bench #(
   // it reaches the last column and its accumulate stage Dim+1 cycles later.
   localparam int unsigned LastCapture = 2 * Dim;
 
-  // ==========================================================================
-  // Reference arithmetic
-  // ==========================================================================
-  function automatic bit fp_nan(input byte unsigned value);
-    return (value & 8'h7F) == 8'h7F;
-  endfunction
-
-  // E4M3 value in units of 2^-9
-  function automatic longint fp_units(input byte unsigned value);
-    longint magnitude;
-    if (value[6:3] == 0) magnitude = longint'(value[2:0]);
-    else magnitude = (longint'(value[2:0]) + 64'sd8) << (int'(value[6:3]) - 1);
-    return value[7] ? -magnitude : magnitude;
-  endfunction
-
-  class tile_c;
-    int           k;
-    bit           fp;
-    bit           poison;
-    byte unsigned a           [Dim][];
-    byte unsigned b           [  ] [Dim];
-    longint       expected_sum[Dim][Dim];
-    bit           expected_nan[Dim][Dim];
-
-    function new(input int k_value, input bit fp_value);
-      k      = k_value;
-      fp     = fp_value;
-      poison = ($urandom_range(0, 3) == 0);
-      b      = new[k];
-      foreach (a[row]) a[row] = new[k];
-      for (int step = 0; step < k; step++) begin
-        for (int lane = 0; lane < Dim; lane++) begin
-          a[lane][step] = 8'($urandom_range(0, 255));
-          b[step][lane] = 8'($urandom_range(0, 255));
-        end
-      end
-      for (int row = 0; row < Dim; row++) begin
-        for (int col = 0; col < Dim; col++) begin
-          expected_sum[row][col] = 0;
-          expected_nan[row][col] = 0;
-          for (int step = 0; step < k; step++) begin
-            if (fp) begin
-              expected_nan[row][col] |= fp_nan(a[row][step]) || fp_nan(b[step][col]);
-              expected_sum[row][col] += fp_units(a[row][step]) * fp_units(b[step][col]);
-            end else begin
-              expected_sum[row][col] += longint'(byte'(a[row][step])) * longint'(byte'(b[step][col]));
-            end
-          end
-        end
-      end
-    endfunction
-  endclass
+  `include "tb_pe_wavefront.svh"
 
   function automatic tile_c make_tile(input int k, input bit fp);
     tile_c tile;
     tile = new(k, fp);
+    tile.fill_random();
+    tile.compute();
     return tile;
   endfunction
 
   // ==========================================================================
-  // DUT
+  // Drain timing and ready plan
   // ==========================================================================
-  logic                                          rst_n;
-  logic                                          flush;
-  logic          [        Dim-1:0][         7:0] wf_a;
-  logic          [        Dim-1:0][         7:0] wf_b;
-  cmx_wf_flags_t [        Dim-1:0]               wf_flags;
-  logic                                          drain_free;
-  logic                                          dr_valid;
-  logic                                          dr_ready;
-  logic          [        Dim-1:0][AccWidth-1:0] dr_acc;
-  logic          [        Dim-1:0]               dr_nan;
-  logic          [DimIdxWidth-1:0]               dr_row;
-  logic                                          dr_last;
-  logic                                          dr_poison;
-
-  cmx_pe_array #(
-      .Cfg(Cfg)
-  ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (flush),
-      .wf_a      (wf_a),
-      .wf_b      (wf_b),
-      .wf_flags  (wf_flags),
-      .drain_free(drain_free),
-      .dr_valid  (dr_valid),
-      .dr_ready  (dr_ready),
-      .dr_acc    (dr_acc),
-      .dr_nan    (dr_nan),
-      .dr_row    (dr_row),
-      .dr_last   (dr_last),
-      .dr_poison (dr_poison)
-  );
-
-  // ==========================================================================
-  // Feed model
-  // ==========================================================================
-  typedef struct {
-    bit           valid;
-    bit           first;
-    bit           last;
-    bit           poison;
-    bit           fp;
-    byte unsigned a[Dim];
-    byte unsigned b[Dim];
-  } wave_t;
-
-  tile_c launch_queue  [  $];
-  tile_c drain_queue   [  $];
-  int    launch_cycle  [  $];
-  int    launch_step;
-  int    credit;
-  wave_t skew          [Dim];
+  int launch_cycle[$];
 
   // Ready plan: a stall of stall_length cycles before row stall_row of each
   // tile, random readiness otherwise
-  int    ready_percent;
-  int    stall_row;
-  int    stall_length;
-  int    stall_left;
-  int    stalled_tile;
-  int    tiles_done;
+  int ready_percent;
+  int stall_row;
+  int stall_length;
+  int stall_left;
+  int stalled_tile;
 
-  int    cycle;
-  int    drain_row;
-  int    idle_cycles;
-  bit    popped_q;
-  bit    popped_last_q;
-  int    full_cycles;
-  int    timed_rows;
+  int cycle;
+  int idle_cycles;
+  bit popped_q;
+  bit popped_last_q;
+  int full_cycles;
+  int timed_rows;
 
   function automatic void fail(input string message);
     failed++;
     if (failed <= 20) $display("FAIL Dim=%0d cycle %0d: %s", Dim, cycle, message);
   endfunction
 
-  function automatic void clear_feed();
-    foreach (skew[depth]) skew[depth].valid = 0;
-    launch_queue.delete();
-    drain_queue.delete();
+  function automatic void clear_bench();
+    clear_feed();
     launch_cycle.delete();
-    launch_step = 0;
-    credit      = 1;
-    drain_row   = Dim - 1;
-    stall_left  = 0;
-  endfunction
-
-  function automatic wave_t next_wave();
-    wave_t wave;
-    tile_c tile;
-    wave.valid = 0;
-    if (launch_queue.size() == 0) return wave;
-    tile = launch_queue[0];
-    if (launch_step == tile.k - 1 && credit == 0) return wave;
-    wave.valid  = 1;
-    wave.first  = (launch_step == 0);
-    wave.last   = (launch_step == tile.k - 1);
-    wave.poison = wave.last && tile.poison;
-    wave.fp     = tile.fp;
-    for (int lane = 0; lane < Dim; lane++) begin
-      wave.a[lane] = tile.a[lane][launch_step];
-      wave.b[lane] = tile.b[launch_step][lane];
-    end
-    if (wave.last) begin
-      credit--;
-      drain_queue.push_back(tile);
-      launch_cycle.push_back(cycle);
-      void'(launch_queue.pop_front());
-      launch_step = 0;
-    end else begin
-      launch_step++;
-    end
-    return wave;
-  endfunction
-
-  function automatic void drive_skew();
-    for (int lane = 0; lane < Dim; lane++) begin
-      wf_a[lane]            = skew[lane].a[lane];
-      wf_b[lane]            = skew[lane].b[lane];
-      wf_flags[lane].valid  = skew[lane].valid;
-      wf_flags[lane].first  = skew[lane].first;
-      wf_flags[lane].last   = skew[lane].last;
-      wf_flags[lane].poison = skew[lane].poison;
-      wf_flags[lane].fp     = skew[lane].valid && skew[lane].fp;
-    end
-  endfunction
-
-  // ==========================================================================
-  // Drain checker
-  // ==========================================================================
-  function automatic void check_row();
-    tile_c tile;
-    if (drain_queue.size() == 0) begin
-      fail("drain row with no tile outstanding");
-      return;
-    end
-    tile = drain_queue[0];
-    if (int'(dr_row) != drain_row || dr_last != (drain_row == 0) || dr_poison != tile.poison) begin
-      fail($sformatf(
-           "row %0d last %0d poison %0d, expected row %0d poison %0d",
-           dr_row,
-           dr_last,
-           dr_poison,
-           drain_row,
-           tile.poison
-           ));
-    end
-    for (int col = 0; col < Dim; col++) begin
-      if (dr_nan[col] != tile.expected_nan[drain_row][col]) begin
-        fail($sformatf("nan (%0d,%0d) got %0d", drain_row, col, dr_nan[col]));
-      end else if (!tile.expected_nan[drain_row][col] && longint'($signed(
-              dr_acc[col]
-          )) != tile.expected_sum[drain_row][col]) begin
-        fail($sformatf(
-             "acc (%0d,%0d) k %0d fp %0d got %0d expected %0d",
-             drain_row,
-             col,
-             tile.k,
-             tile.fp,
-             longint'($signed(
-                 dr_acc[col]
-             )),
-             tile.expected_sum[drain_row][col]
-             ));
-      end else begin
-        passed++;
-      end
-    end
-    if (drain_row == 0) begin
-      tiles_done++;
-      void'(drain_queue.pop_front());
-      drain_row = Dim - 1;
-    end else begin
-      drain_row--;
-    end
+    stall_left = 0;
   endfunction
 
   // First row of a tile, with the drain path empty and ready high, comes a
@@ -310,7 +111,8 @@ module tb_cmx_pe_drain_bench #(
       end
 
       for (int depth = Dim - 1; depth > 0; depth--) skew[depth] = skew[depth-1];
-      skew[0] = next_wave();
+      skew[0] = next_wave(1'b0);
+      if (skew[0].valid && skew[0].last) launch_cycle.push_back(cycle);
       drive_skew();
 
       if (drain_free) credit++;
@@ -320,7 +122,7 @@ module tb_cmx_pe_drain_bench #(
       if (idle_cycles > Watchdog) begin
         fail("no progress");
         idle_cycles = 0;
-        clear_feed();
+        clear_bench();
       end
     end
   end
@@ -328,13 +130,6 @@ module tb_cmx_pe_drain_bench #(
   // ==========================================================================
   // Sequences
   // ==========================================================================
-  task automatic wait_cycles(input int count);
-    repeat (count) begin
-      @(negedge clk);
-      #1;
-    end
-  endtask
-
   task automatic wait_drained();
     while (launch_queue.size() != 0 || drain_queue.size() != 0) wait_cycles(1);
     wait_cycles(8);
@@ -345,7 +140,7 @@ module tb_cmx_pe_drain_bench #(
     flush = 1'b1;
     wait_cycles(1);
     flush = 1'b0;
-    clear_feed();
+    clear_bench();
     popped_q = 0;
     drive_skew();
     wait_cycles(FlushGap - 2);
@@ -411,7 +206,7 @@ module tb_cmx_pe_drain_bench #(
     dr_ready     = 1'b0;
     rst_n        = 1'b0;
     stall_length = 0;
-    clear_feed();
+    clear_bench();
     drive_skew();
     wait_cycles(3);
     rst_n = 1'b1;
