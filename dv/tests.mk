@@ -19,6 +19,16 @@ TB_TIMEOUT    ?= 1200
 TB_INIT       ?= +verilator+rand+reset+2
 VERILATOR_INC := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include
 
+# Compiler cache for the generated C++, used when ccache is installed. The
+# mutant copies rebuild the unchanged modules of the DIM 8 model, and the
+# cache serves those objects. Paths under the tree are hashed relative to it,
+# so copies placed below it share entries with the tree.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE       ?= ccache
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 BIND_SRC := $(wildcard dv/bind/*.sv)
 TB_SRC := dv/tb/tb_cmx_if.sv dv/tb/tb_cmx_pkg.sv dv/tb/tb_spad_rd.sv \
           dv/tb/tb_spad_wr.sv dv/tb/tb_checks.sv dv/tb/tb_coverage.sv dv/tb/tb_top.sv
@@ -38,7 +48,13 @@ TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps $(COV_FLAGS) \
              -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
              --build-jobs $(TB_JOBS) -j $(TB_JOBS)
 
-# Tests are NAME or NAME.SEED, and run with +test=NAME +seed=SEED
+# The mutant copies rebuild the DIM 8 model and the unit testbenches. Those
+# builds compile every generated file on its own, so that a one-line fault
+# recompiles only the files it changes and the compiler cache serves the rest.
+UNGROUPED_VFLAGS := --output-groups 0
+
+# Tests are NAME or NAME.SEED, and run with +test=NAME +seed=SEED. The DIM 32
+# list starts with its longest runs.
 TESTS_DIM8 := regs doorbell coincident \
               fp8_rand.1 fp8_rand.2 fp8_rand.3 fp8_formats fp8_nan_rows float_round \
               int4_extremes fp32_wide fp8_maxacc \
@@ -54,12 +70,12 @@ TESTS_DIM8 := regs doorbell coincident \
               err_reset_points err_coincident err_counters err_abort_retire err_enable_retire \
               cover_formats cover_edges cover_nan cover_conv cover_read_errors cover_abort \
               cover_counters cover_doorbells cover_prefetch_hold
-TESTS_DIM32 := regs gemm_single gemm_edge gemm_k1_m33 gemm_rand.1 conv_rand.1 inplace \
+TESTS_DIM32 := util util_stall abort_sweep \
+               regs gemm_single gemm_edge gemm_k1_m33 gemm_rand.1 conv_rand.1 inplace \
                fp8_rand.1 fp8_formats float_round fp8_nan_rows fp32_wide \
                param_edge validation desc_budget reset_traffic prefetch_pause abort_stalled \
-               abort_sweep conv_kernels conv_padding conv_fp8 conv_validation conv_read_error \
-               conv_sweep.1 err_precedence err_read_faults err_abort_points err_counters \
-               util util_stall
+               conv_kernels conv_padding conv_fp8 conv_validation conv_read_error \
+               conv_sweep.1 err_precedence err_read_faults err_abort_points err_counters
 TESTS_UTIL  := util util_stall
 
 # Extra plusargs per test
@@ -71,7 +87,7 @@ TB_ARGS_gemm_rand.3  := +latency=1
 # the known-issues list.
 KNOWN_FAIL ?=
 
-UNIT_TESTS := tb_cmx_pe_array tb_cmx_pe_drain tb_cmx_post_lane tb_cmx_ram_fifo tb_cmx_csr_table
+UNIT_TESTS := tb_cmx_pe_drain tb_cmx_pe_array tb_cmx_post_lane tb_cmx_ram_fifo tb_cmx_csr_table
 
 # ----------------------------------------------------------------------------
 # Result files
@@ -107,7 +123,9 @@ tb-force:
 
 .PRECIOUS: $(BUILD)/tb/unit/%/Vtb $(BUILD)/dim%/Vtb_top
 
-test: $(RES_UNIT) $(RES_DIM8) $(RES_DIM32)
+# Under make -j the jobs start in this order, and the DIM 32 build followed
+# by its longest runs is the longest chain, so it goes first.
+test: $(RES_DIM32) $(RES_UNIT) $(RES_DIM8)
 	$(call tb_summary,$(filter %.res,$^))
 
 test-dim8: $(RES_DIM8)
@@ -128,7 +146,8 @@ test-util: $(RES_UTIL)
 $(BUILD)/dim%/Vtb_top: $(RTL_SRC) $(BIND_SRC) $(TB_SRC) $(TB_INC) $(MODEL) $(MODEL_H) dv/coverage.vlt
 	@mkdir -p $(@D)
 	@echo "build tb_top Dim=$*"
-	@$(VERILATOR) $(TB_VFLAGS) -GDim=$* --top-module tb_top --Mdir $(@D)/obj \
+	@$(VERILATOR) $(TB_VFLAGS) $(if $(filter 8,$*),$(UNGROUPED_VFLAGS)) -GDim=$* \
+	  --top-module tb_top --Mdir $(@D)/obj \
 	  -o $(CURDIR)/$@ $(RTL_SRC) $(BIND_SRC) $(TB_SRC) $(MODEL) > $(@D)/build.log 2>&1 || \
 	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 
@@ -179,7 +198,8 @@ UNIT_INC := $(wildcard dv/unit/*.svh)
 $(BUILD)/tb/unit/%/Vtb: dv/unit/%.sv $(UNIT_INC) $(RTL_SRC) $(BIND_SRC) $(MODEL) $(MODEL_H) dv/coverage.vlt
 	@mkdir -p $(@D)
 	@echo "build $*"
-	@$(VERILATOR) $(TB_VFLAGS) -Idv/unit --top-module $* --Mdir $(@D)/obj -o $(CURDIR)/$@ \
+	@$(VERILATOR) $(TB_VFLAGS) $(UNGROUPED_VFLAGS) -Idv/unit --top-module $* --Mdir $(@D)/obj \
+	  -o $(CURDIR)/$@ \
 	  $(RTL_SRC) $(BIND_SRC) dv/unit/$*.sv $(MODEL) > $(@D)/build.log 2>&1 || \
 	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 

@@ -14,43 +14,74 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-900}
 root=$(pwd)
 
+# Every copy compiles the C++ of its unchanged modules again, so all of them
+# share the compiler cache of the tree. Paths are hashed relative to the
+# tree, which the copies below it have in common.
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+
 mkdir -p "$out"
 ids=("$@")
+
+# Longest first: a row that needs the whole suite, then the unit
+# testbenches, then rows with one test
 if [ ${#ids[@]} -eq 0 ]; then
-  mapfile -t ids < <(grep -v '^#' "$table" | cut -f1)
+  mapfile -t ids < <(awk -F'\t' '!/^#/ && NF {
+      rank = ($4 == "mutant_regress") ? 0 : ($4 ~ /^unit_/) ? 1 : 2
+      print rank "\t" $1
+    }' "$table" | sort -n -k1,1 -k2,2 | cut -f2)
 fi
+
+# A surviving row marked equivalent has its proof run in the same slot, so
+# that the proofs overlap the remaining runs.
+prove_one() {
+  local id=$1 note
+  note=$(awk -F'\t' -v id="$id" '$1 == id {print $7}' "$root/$table")
+  case $note in
+    equivalent:*)
+      if "$root/scripts/mutants_prove.sh" "$id" > "$out/prove_$id.log" 2>&1; then
+        echo PASS > "$out/prove_$id.status"
+      else
+        echo FAIL > "$out/prove_$id.status"
+      fi ;;
+  esac
+}
 
 run_one() {
   local id=$1 tree="$out/m$1" result
-  rm -rf "$tree"
+  rm -rf "$tree" "$out/prove_$id.status"
   mkdir -p "$tree"
   cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/scripts" "$root/Makefile" "$tree/"
   if ! test_name=$(python3 "$root/scripts/mutants_apply.py" apply "$root/$table" "$id" "$tree"); then
+    prove_one "$id"
     echo -e "$id\tgone"
     return
   fi
   if ! make -C "$tree" BUILD=build mutant-build TEST="$test_name" > "$tree/build.log" 2>&1; then
+    prove_one "$id"
     echo -e "$id\tno-build\t$test_name"
     return
   fi
   timeout "$limit" make -C "$tree" BUILD=build mutant-run TEST="$test_name" > "$tree/run.log" 2>&1
   result=$?
   case $result in
-    0)   echo -e "$id\tsurvived\t$test_name" ;;
-    124) echo -e "$id\ttimeout\t$test_name" ;;
+    0)   prove_one "$id"
+         echo -e "$id\tsurvived\t$test_name" ;;
+    124) prove_one "$id"
+         echo -e "$id\ttimeout\t$test_name" ;;
     *)   caught=$(grep -h -o -m1 '^FAIL [^ :]*' "$tree"/build/dim8/results/*.res \
                   "$tree"/build/tb/unit/*.res 2>/dev/null | head -n 1 | cut -d' ' -f2)
          echo -e "$id\tkilled\t$test_name\t${caught:-$test_name}"
          rm -rf "$tree/build" ;;
   esac
 }
-export -f run_one
+export -f run_one prove_one
 export out root table limit
 
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort -n | tee "$out/results.tsv"
 
 # A survivor passes only when the table waives it with a reason or marks it
-# equivalent and its proof passes now.
+# equivalent and its proof passed in this run.
 bad=0
 while IFS=$'\t' read -r id state _; do
   [ "$state" = killed ] && continue
@@ -59,7 +90,7 @@ while IFS=$'\t' read -r id state _; do
     waived:*)
       echo "mutant $id: $state, $note" ;;
     equivalent:*)
-      if "$root/scripts/mutants_prove.sh" "$id" > "$out/prove_$id.log" 2>&1; then
+      if [ "$(cat "$out/prove_$id.status" 2>/dev/null)" = PASS ]; then
         echo "mutant $id: $state, proved equivalent"
       else
         echo "mutant $id: $state, equivalence proof failed (see $out/prove_$id.log)"
