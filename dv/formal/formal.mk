@@ -13,9 +13,9 @@ FORMAL_JOBS    ?= 4
 FORMAL_TIMEOUT ?= 600
 FORMAL_DIR     := dv/formal
 
-# Proofs are FILE or FILE.TASK for dv/formal/FILE.sby
-FORMAL_PROOFS := fifo_order.depth3 fifo_order.depth4 rd_mux_order counters seq_retire \
-                 abort_bound writer_region drain_credit
+# Proofs are FILE or FILE.TASK for dv/formal/FILE.sby, the longest first
+FORMAL_PROOFS := abort_bound writer_region drain_credit rd_mux_order counters \
+                 fifo_order.depth3 fifo_order.depth4 seq_retire
 
 # Known failures still run and are reported, but do not fail the target.
 # Each entry is a proof name, with its reason in the known-issues list.
