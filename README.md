@@ -65,7 +65,9 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and the ABC PDR engine, Python 3.11 with NumPy and ml-dtypes, and
 for the implementation targets the OpenROAD flow with ASAP7 and Icarus
 Verilog. `.ci/run` installs the Debian packages it needs when they are
-missing and the Python packages into a virtual environment under `build/`.
+missing (among them ccache, which serves the compiled C++ of unchanged
+modules to the mutant builds) and the Python packages into a virtual
+environment under `build/`.
 
 | Command | What it runs |
 | --- | --- |
@@ -150,9 +152,10 @@ command once with one status entry and presents no request after
 `ABORT_DONE`, that `ABORT_DONE` follows an abort within a bound, that each
 saturating counter stops at its maximum, that the writer writes only the
 valid rows and bytes of clean tiles at their own addresses, and that the
-drain credit never lets a capture overwrite a shadow being drained. Each
-property is also a concurrent assertion in `dv/bind`, which every simulation
-build compiles.
+drain credit never lets a capture overwrite a shadow being drained, and
+that no wavefront reaches the array before the PEs have taken a flush. Each
+property is also a concurrent assertion, in `dv/bind` or, for the flush gap,
+at the end of `cmx_feed`, which every simulation build compiles.
 
 The mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, one line
 each, drawn across the units. `make mutants` applies each to a copy and runs
