@@ -117,7 +117,16 @@ GLS_TESTS   := gls_gemm
 ASAP7_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS    = $(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*RVT*.v) $(ASAP7_CELLS)/empty.v
 GLS_MACROS   = $(filter rtl/cmx_regfile_model.sv rtl/fakeregfile_%,$(RTL_SRC))
+GLS_COPIES  := 16
+GLS_LIBRARY := $(BUILD)/gls/cells.v
+GLS_SPREAD  := $(BUILD)/gls/netlist.v
 RES_GLS     := $(addprefix $(BUILD)/gls/results/,$(addsuffix .res,$(GLS_TESTS)))
+
+# Netlist build flags: no coverage, and the C++ model is compiled in a
+# separate step at lower optimization to keep its compile short
+GLS_VFLAGS   = $(subst --binary,--main --exe,$(subst -O2 ,,$(filter-out $(COV_FLAGS),$(TB_VFLAGS)))) \
+               -Wno-PINNOTFOUND -Wno-SPECIFYIGN -DGLS -GDim=$(GLS_DIM)
+GLS_CXXOPT   = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 .PHONY: gls-cells
 
@@ -142,16 +151,38 @@ gls-cells:
 	@test -d "$(ASAP7_CELLS)" -a -f "$(ASAP7_CELLS)/empty.v" || \
 	  { echo "no ASAP7 cell models in '$(ASAP7_CELLS)', FLOW_HOME must hold the OpenROAD flow"; exit 1; }
 
+# Verilator 5.052 counts the instances of a module again for every instance
+# while it decides on inlining, which takes most of an hour for a cell type
+# with 40,000 instances. The build therefore reads GLS_COPIES renamed copies of
+# the cell models and spreads the netlist instances over them in turn.
+# The timing-check notifier of each flop is tied low, because Verilator never
+# writes it and would otherwise schedule every flop in its own trigger domain.
+$(GLS_LIBRARY): | gls-cells
+	@mkdir -p $(@D)
+	@for copy in $$(seq 0 $$(($(GLS_COPIES) - 1))); do \
+	  sed -e "s/\([A-Za-z0-9]*_ASAP7_75t_R\)\b/\1_$$copy/g" \
+	      -e "s/^\(\s*\)reg notifier;/\1wire notifier = 1'b0;/" $(GLS_CELLS); \
+	done > $@
+
+$(GLS_SPREAD): $(GLS_NETLIST)
+	@mkdir -p $(@D)
+	@awk -v copies=$(GLS_COPIES) \
+	  '/^  [A-Za-z0-9]+_ASAP7_75t_R / { sub(/_ASAP7_75t_R /, "_ASAP7_75t_R_" (count++ % copies) " ") } { print }' \
+	  $< > $@
+
 # The netlist replaces the RTL of cmx_top and has no Dim parameter, so the
 # testbench override of it is let through with -Wno-PINNOTFOUND. GLS leaves
-# out coverage, whose module reads internal nets of the RTL.
-$(BUILD)/gls/Vtb_top: $(GLS_NETLIST) $(TB_SRC) $(TB_INC) $(MODEL) $(MODEL_H) | gls-cells
+# out coverage, whose module reads internal nets of the RTL. Verilator exits
+# before the C++ compile, because it would otherwise hold its memory (about
+# 9 GB) through the compile.
+$(BUILD)/gls/Vtb_top: $(GLS_SPREAD) $(GLS_LIBRARY) $(GLS_MACROS) $(TB_SRC) $(TB_INC) $(MODEL) $(MODEL_H)
 	@mkdir -p $(@D)
 	@echo "build tb_top on the Dim=$(GLS_DIM) netlist"
-	@$(VERILATOR) $(filter-out $(COV_FLAGS),$(TB_VFLAGS)) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -DGLS -GDim=$(GLS_DIM) \
-	  --top-module tb_top --Mdir $(@D)/obj -o $(CURDIR)/$@ rtl/cmx_pkg.sv $(filter-out %/tb_coverage.sv,$(TB_SRC)) \
-	  $(MODEL) $(GLS_NETLIST) $(GLS_CELLS) \
+	@$(VERILATOR) $(GLS_VFLAGS) --top-module tb_top --Mdir $(@D)/obj -o $(CURDIR)/$@ \
+	  rtl/cmx_pkg.sv $(filter-out %/tb_coverage.sv,$(TB_SRC)) $(MODEL) $(GLS_SPREAD) $(GLS_LIBRARY) \
 	  $(GLS_MACROS) > $(@D)/build.log 2>&1 || { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
+	@$(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_top.mk -j $(TB_JOBS) $(GLS_CXXOPT) \
+	  >> $(@D)/build.log 2>&1 || { grep -E 'error' $(@D)/build.log | head -n 20; exit 1; }
 
 $(BUILD)/gls/results/%.res: $(BUILD)/gls/Vtb_top tb-force
 	$(call tb_run,gls,$(BUILD)/gls/Vtb_top)
