@@ -152,9 +152,10 @@ gls-cells:
 	  { echo "no ASAP7 cell models in '$(ASAP7_CELLS)', FLOW_HOME must hold the OpenROAD flow"; exit 1; }
 
 # Verilator 5.052 counts the instances of a module again for every instance
-# while it decides on inlining, which takes most of an hour for a cell type
-# with 40,000 instances. The build therefore reads GLS_COPIES renamed copies of
-# the cell models and spreads the netlist instances over them in turn.
+# while it decides on inlining, which is quadratic in the instances of one
+# cell type (over 40,000 in the Dim 8 netlist). The build therefore reads
+# GLS_COPIES renamed copies of the cell models and spreads the netlist
+# instances over them in turn.
 # The timing-check notifier of each flop is tied low, because Verilator never
 # writes it and would otherwise schedule every flop in its own trigger domain.
 $(GLS_LIBRARY): | gls-cells
