@@ -7,6 +7,7 @@ task automatic test_gls_gemm();
   cmx_desc_t desc;
   longint    beat;
 
+  declare_checked(2, 0);
   engine_start(16'h0000);
   submit(make_gemm(Dim + 3, Dim + 1, 20, IN_I8_I8, OUT_I8));
 
