@@ -158,11 +158,16 @@ gls-cells:
 # instances over them in turn.
 # The timing-check notifier of each flop is tied low, because Verilator never
 # writes it and would otherwise schedule every flop in its own trigger domain.
-$(GLS_LIBRARY): | gls-cells
+# Only the cell types that the netlist instantiates are copied.
+$(GLS_LIBRARY): $(GLS_NETLIST) | gls-cells
 	@mkdir -p $(@D)
+	@awk 'FNR == NR { if ($$0 ~ /^  [A-Za-z0-9]+_ASAP7_75t_R /) used[$$1] = 1; next } \
+	      /^module / { keep = $$2 !~ /_ASAP7_75t_R$$/ || ($$2 in used) } \
+	      keep { print } \
+	      /^endmodule/ { keep = 1 }' keep=1 $< $(GLS_CELLS) > $(@D)/cells_used.v
 	@for copy in $$(seq 0 $$(($(GLS_COPIES) - 1))); do \
 	  sed -e "s/\([A-Za-z0-9]*_ASAP7_75t_R\)\b/\1_$$copy/g" \
-	      -e "s/^\(\s*\)reg notifier;/\1wire notifier = 1'b0;/" $(GLS_CELLS); \
+	      -e "s/^\(\s*\)reg notifier;/\1wire notifier = 1'b0;/" $(@D)/cells_used.v; \
 	done > $@
 
 $(GLS_SPREAD): $(GLS_NETLIST)
