@@ -179,8 +179,8 @@ $(GLS_SPREAD): $(GLS_NETLIST)
 # The netlist replaces the RTL of cmx_top and has no Dim parameter, so the
 # testbench override of it is let through with -Wno-PINNOTFOUND. GLS leaves
 # out coverage, whose module reads internal nets of the RTL. Verilator exits
-# before the C++ compile, because it would otherwise hold its memory (about
-# 9 GB) through the compile.
+# before the C++ compile, because it would otherwise hold its memory (8 to
+# 9 GB on the Dim 8 netlist) through the compile.
 $(BUILD)/gls/Vtb_top: $(GLS_SPREAD) $(GLS_LIBRARY) $(GLS_MACROS) $(TB_SRC) $(TB_INC) $(MODEL) $(MODEL_H)
 	@mkdir -p $(@D)
 	@echo "build tb_top on the Dim=$(GLS_DIM) netlist"
