@@ -86,10 +86,11 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # macro. A block stays below M6, where its parent runs the power stripes
 # that reach the block pins.
 #
-# CTS of a parent ignores the clock insertion delay inside its blocks. With
-# it, CTS delays the register tree of cmx_post by about 475 ps to match the
-# blocks, every path from an input port then fails hold, and hold repair
-# stops at its buffer limit.
+# CTS of cmx_post ignores the clock insertion delay inside its lanes, whose
+# only neighbours are the registers of cmx_post. CTS of cmx_pe_array keeps
+# it, because its PEs also talk to each other and to the control copies,
+# and without it the PE clock pins arrive about 500 ps after those
+# registers, which fails hold on flush.
 #
 # The parent is read without the RTL of its block, so slang elaborates the
 # instances against the liberty cell of the block. The cell has no Cfg
@@ -99,12 +100,13 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 ifeq ($(CMX_BLOCK),)
 CMX_BLOCKS_cmx_pe_array = cmx_pe
 CMX_BLOCKS_cmx_post     = cmx_post_lane
+CMX_CTS_ARGS_cmx_post   = -no_insertion_delay
 ifneq ($(CMX_BLOCKS_$(CMX_TOP)),)
 export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
 export VERILOG_FILES     = $(filter-out $(addprefix %/,$(addsuffix .sv,$(BLOCKS))),$(CMX_SOURCES))
 export SYNTH_SLANG_ARGS  = -Wno-undefined-param-override
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-export CTS_ARGS          = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+export CTS_ARGS          = -sink_clustering_enable -repair_clock_nets $(CMX_CTS_ARGS_$(CMX_TOP))
 export GDS_ALLOW_EMPTY  := $(if $(GDS_ALLOW_EMPTY),$(GDS_ALLOW_EMPTY)|)$(strip $(BLOCKS))
 endif
 else
