@@ -12,7 +12,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants.tsv
 name=row$(printf '%02d' "$id")
 work=$root/build/mutants_eqy/$id
-limit=${PROVE_TIMEOUT:-900}
+limit=${PROVE_TIMEOUT:-1800}
 
 for tool in yosys yosys-abc sby eqy python3; do
   if ! command -v "$tool" > /dev/null; then

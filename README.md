@@ -87,10 +87,15 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 
 ## Measured results
 
-The figures below were measured with the make target named in each row. The
-CI figures come from one `.ci/run` on a clean clone of revision be3f522,
-which took 48 minutes on a loaded eight-core machine and failed only at the
-equivalence proof of mutant row 16 (see Verification).
+This is release 1.0 (`CHANGELOG.rst`). The block was built, simulated and
+synthesized at DIM 32 and DIM 8, and laid out unit by unit at DIM 8, with
+the results and the gaps given below.
+
+The figures below were measured with the make target named in each row.
+The CI figures come from one `.ci/run` on a clean clone of revision e00457f
+with an empty HOME and `CI_JOBS=4`, on an eight-core machine that was
+running layouts beside it. It took «CITIME». The RTL of that revision is
+the RTL of this release.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -99,17 +104,23 @@ equivalence proof of mutant row 16 (see Verification).
 | Malformed descriptor, empty ring, doorbell to status | at most 16 cycles | 16 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Malformed descriptor behind a running command | at most 16 cycles | at most 3 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Abort to `ABORT_DONE` under traffic | at most 300 cycles | at most 14 cycles | `make test` (`abort_sweep`) |
-| Top-level, unit and model tests | all pass | 109 passed, 0 failed | `make test` |
-| Line coverage of the RTL (Verilator line points) | at least 90% | 440 of 443, 99.3% | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 473 of 474, 99.8% | `make coverage` |
+| Top-level, unit and model tests | all pass | 135 passed, 0 failed | `make test` |
+| Line coverage of the RTL (Verilator line points) | at least 90% | 442 of 445, 99.3% | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 477 of 478, 99.8% | `make coverage` |
 | Functional cover points of the test plan | every bin | 168 of 168 bins | `make coverage` |
 | Formal proofs | all pass | 8 passed, 0 failed | `make formal` |
-| Deliberate test bugs (mutants) | every one caught, proved equivalent or waived | 24 caught, 4 proved equivalent (row 16 in a rerun of its proof), 2 waived | `make mutants` |
-| DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 328,039 cells, 43,796 um2, worst slack +153.7 ps | `make synth` (revision 26cc1cb) |
-| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,070,384 cells, 389,813 um2, worst slack +556.6 ps | `make synth` (revision 5196841) |
-| DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlists of revisions 50b68ac and 26cc1cb) |
-| DIM 8 unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | passed for `cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq` and the `cmx_post_lane` block, the other units not finished | `make pnr` (revisions in `syn/README.rst`) |
+| Deliberate test bugs (mutants) | every one caught, proved equivalent or waived | «MUTANTS» | `make mutants` |
+| DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 328,039 cells, 43,796 um2, worst slack +153.7 ps | `make synth` (revision dc6356f) |
+| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,070,384 cells, 389,813 um2, worst slack +556.6 ps | `make synth` (revision dc6356f) |
+| DIM 8 netlist in the top-level test `gls_gemm` | pass | «GLS» | `make gls` (netlist of revision dc6356f) |
+| DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision dc6356f) |
+| DIM 8 unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | «PNR» | `make pnr` (revisions in `syn/README.rst`) |
 
+`make test-util` ran the two utilization tests alone on the same clone
+after CI and gave «UTIL». The RTL changed after revision dc6356f in two
+places, the read port mux (a response with no read open is dropped) and
+`cmx_feed` (launch is held for two cycles after a flush). Synthesis,
+`make gls` and `make xcheck` were not rerun after these changes.
 `syn/README.rst` gives the synthesis and layout figures in full, and the
 formal proofs are listed in section 11 of `doc/microarchitecture.rst`.
 
@@ -123,6 +134,15 @@ start from random initial state with assertions on. The PE array (with its
 drain under backpressure and flush), the post-processing lane, the RAM-backed
 row FIFO and the status table have unit testbenches of their own
 (`dv/unit`).
+
+Every outcome that `doc/interface.rst` gives where requests meet on one
+register, port or region has a directed test (`tests_spec_ctl.svh`,
+`tests_spec_data.svh`), among them stray read responses, register reads in
+the retire cycle, `ENABLE` writes around `ABORT_DONE`, slot rewrites, write
+order and overlapping inputs. The `sweep_*` tests widen the random draws to
+long K, large M and N, wide convolution kernels, random read faults, aborts
+in the drain, random resets, `ENABLE` pauses and AXI4-Lite response
+backpressure.
 
 Two independent checkers then read the trace of each run. NumPy
 (`dv/py/check_int.py`) recomputes the commands with integer inputs and an
@@ -159,28 +179,25 @@ at the end of `cmx_feed`, which every simulation build compiles.
 
 The mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, one line
 each, drawn across the units. `make mutants` applies each to a copy and runs
-its test. In the last full run 24 were caught by a test, 3 were proved
-equivalent to the design (`dv/mutants_eqy`), and 2 are waived with the
-reason given in the table. The proof of row 16 came back undecided in that
-run, because the register-file model now returns X outside the cycle after
-a read, and passes since its miter holds the read data equal only in that
-cycle.
+its test, and the equivalence proof of a surviving row marked equivalent
+(`dv/mutants_eqy`) runs in the same slot. «MUTANT_PARA»
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Layout of the DIM 8 units | `make pnr` passed for `cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq` and the `cmx_post_lane` block of `cmx_post`, each in a subset run. The layouts of `cmx_stage_a`, `cmx_stage_b`, `cmx_feed`, `cmx_desc_check`, `cmx_pe`, `cmx_pe_array`, `cmx_post`, `cmx_post_lane` and `cmx_writer` had not finished, and no single `make pnr` over every unit has completed. |
-| `cmx_post` layout | The first run failed hold after CTS. CTS delayed the register clock by about 475 ps to match the clock insertion delay inside the hardened lanes, every input-to-register path then missed hold, and hold repair stopped at its buffer limit. The parent now runs CTS with `-no_insertion_delay`, and that run had not finished. `cmx_pe_array` places its PEs the same way and is likely to meet the same problem. |
+«LAYOUT_ROWS»
 | Layout of DIM 32 and of `cmx_top` | Neither is placed or routed, so the slack of the distributed control after buffering is known from synthesis only |
-| `make gls` | Not completed. The Verilator build of the DIM 8 netlist was stopped twice before it finished. `make xcheck` passed. |
-| Register-file write mask | `wmask_in` of the macros is taken as active high and tied to all ones. The liberty view does not state its polarity. |
-| Flush to wavefront gap | The PEs see flush three cycles late, so no wavefront may reach the array in the three cycles after a flush. The sequencer cannot start a command that soon after an abort, and an assertion and the drain proof check it, but `cmx_feed` does not enforce it. |
+| Layouts and port delays | The unit layouts of revision dc6356f took the port delays of the SDC from the ideal clock edge. Later layouts take them from the clock at a register of the unit, which models neighbouring units on the same balanced clock tree (`syn/README.rst` section 3). The RTL of `cmx_rd_mux` and `cmx_feed` changed after dc6356f, and their layouts were not rerun. |
+| Synthesis revision | `make synth` ran on revision dc6356f. The two RTL changes after it (read port mux, feed launch hold) were not synthesized. |
+| `make gls` | «GLS_ROW» |
+| Register-file write mask | `wmask_in` of the macros is taken as active high and tied to all ones. Neither the liberty nor the LEF view of the platform states its polarity, and the platform Verilog of `fakeregfile_32x46` never reads it. |
 | Controls not bounded by construction | The writer's input-stage load (`take_row`) and row load, and the parameter set select of `cmx_post`, reach their loads through the buffering of synthesis. They time with margin at DIM 32. |
 | Bounded proofs | The writer proof is bounded at 12 cycles and the drain credit proof at 30. The abort bound proof assumes a port drain time of 90 cycles that is argued, not proved. The writer proof checks the address formula and its operands, and containment in the output region is checked in simulation only. |
 | Unhit coverage points | A per-command saturation count reaching 2^32 (`cmx_post`) is not reachable in simulation and is covered by the counter proof. Two `default` arms of sequencer state cases and the same-cycle read and write arm of the register-file model are not reached. |
 | Coverage sampling | Read-error positions are classified for GEMM tiles only. The status-table read that meets a status write in one cycle is reached only by the unit test `tb_cmx_csr_table`. |
+| Review findings covered in part | Finding 10 (head doorbell checks) is tested with heads one slot past the tail, not with its own case of head 0x40 on an empty ring. Finding 11 (counter saturation) is covered by the counter proof and assertions, as no simulation reaches 2^32 events. |
+| Random ranges | The random generators draw GEMM sizes up to 3 x DIM and K up to 200, and CONV dilation up to 2. Long K, large M and N, wide kernels with dilation, random read faults, aborts in the drain and random resets are reached by the `sweep_*` tests, and in-place GEMM and regions at the scratchpad end by directed tests only. A sweep of 1,744 further seeds of the random tests ran at DIM 8 only and found no failure. |
 | Checker declarations | Tests that abort or reset declare the commands that must complete, so their checker counts are lower bounds |
-| Mutant rows 8 and 24 | Waived as equivalent without a proof (reasons in `dv/mutants.tsv`) |
-| Specification gaps | A reading of `doc/interface.rst` from the verification side found places that give no outcome: a read response with no request open, unaligned AXI4-Lite addresses, a register read in the cycle hardware updates it, `RING_HEAD` reads against hardware advances, overlaps among A, B, P and the ring, counts of a poisoned tile, the cycle in which counters update, a slot rewritten while enabled, an `ENABLE` write in the cycle `ABORT_DONE` is set, and the end point of the 16-cycle budget. They are not settled yet. |
-| CI time | `.ci/run` took 48 minutes on an eight-core machine that was running layouts beside it (174 CPU minutes), against an aim of half an hour, and it was not timed on a two-core machine. The 30 mutant builds and the DIM 32 builds take most of it. |
+| Mutant rows 8 and 24 | Waived as equivalent without a proof (reasons in `dv/mutants.tsv`). Row 4 keeps its fault on a line whose signal name changed after the draw. |
+| CI time | «CI_ROW» |
