@@ -198,7 +198,7 @@ clone (`scripts/mutants_prove.sh 16`). The limit is now 1,800 s, and
 | --- | --- |
 | Layout of `cmx_stage_a` | Not routed after two runs. The second completed placement and CTS and was stopped by the kernel for memory (10.3 GB) at 80% of the first detailed-routing iteration, with 6,878 violations and rising (`syn/README.rst` section 6.5). |
 | Layout of `cmx_post` | Not routed after three runs. The first two failed hold after CTS by up to 567 ps with port delays from the ideal clock edge. The third, with port delays from a register of the unit, repaired hold and routed globally, and its detailed routing was stopped twice by the kernel for memory at 11.9 GB and 13.6 GB. |
-| Layout of `cmx_pe_array` | Not routed. The first two runs failed hold after CTS (by up to 1,219.7 ps with port delays from the ideal clock edge, then by up to 487.6 ps at the PE `flush` pins with CTS ignoring the insertion delay of the PE blocks) and stopped at the hold buffer limit. The third, with both fixed, repaired hold in CTS with 350 buffers and was in its first detailed-routing iteration (1,411 violations at 50%, 14.3 GB) when these figures were taken. |
+| Layout of `cmx_pe_array` | Not routed. The first two runs failed hold after CTS (by up to 1,219.7 ps with port delays from the ideal clock edge, then by up to 487.6 ps at the PE `flush` pins with CTS ignoring the insertion delay of the PE blocks) and stopped at the hold buffer limit. The third, with both fixed, repaired hold in CTS with 350 buffers, routed globally, and was stopped at 70% of its first detailed-routing iteration (1,991 violations, 15.0 GB) to free memory for the gate-level investigation, as it could not finish in the time left. |
 | Stand-alone layout of `cmx_post_lane` | Stopped in detailed routing to leave memory for `cmx_pe_array`. The module passed as the hardened block of `cmx_post`. |
 | Layout of DIM 32 and of `cmx_top` | Neither is placed or routed, so the slack of the distributed control after buffering is known from synthesis only |
 | Layouts and port delays | The unit layouts of revision dc6356f took the port delays of the SDC from the ideal clock edge. Later layouts take them from the clock at a register of the unit, which models neighbouring units on the same balanced clock tree (`syn/README.rst` section 3). The RTL of `cmx_feed` changed after dc6356f and its layout was not rerun. `cmx_rd_mux` was laid out again after its change. |
