@@ -203,7 +203,7 @@ clone (`scripts/mutants_prove.sh 16`). The limit is now 1,800 s, and
 | Layout of DIM 32 and of `cmx_top` | Neither is placed or routed, so the slack of the distributed control after buffering is known from synthesis only |
 | Layouts and port delays | The unit layouts of revision dc6356f took the port delays of the SDC from the ideal clock edge. Later layouts take them from the clock at a register of the unit, which models neighbouring units on the same balanced clock tree (`syn/README.rst` section 3). The RTL of `cmx_feed` changed after dc6356f and its layout was not rerun. `cmx_rd_mux` was laid out again after its change. |
 | Synthesis revision | `make synth` ran on revision dc6356f. The two RTL changes after it (read port mux, feed launch hold) were not synthesized. |
-| `make gls` | `make gls` builds the DIM 8 netlist model (30 minutes, 8.0 GB) and `gls_gemm` fails. Under `make gls` it was stopped by the 1,200 s wall-clock limit without a result, and run directly with `+max_cycles=3000` it stopped at the cycle watchdog with no command retired, where the RTL finishes in 409 cycles. On the same model the register test `regs` passes, and `doorbell` and `gemm_single` stop at the watchdog too. In the Verilator model `desc_budget` gets no interrupt for a malformed descriptor, while a doorbell with a malformed descriptor run by hand in Icarus on the same netlist (a testbench not kept in the repository) was read, reported as `CMD_ERROR` and retired within 15 cycles. Two flop cells of the netlist behave correctly alone in Verilator, with and without the changes of the `make gls` copies. The cause has not been found, so a hang of the synthesized design is not ruled out. `make xcheck` on the same netlist passes. |
+| `make gls` | `make gls` builds the DIM 8 netlist model (30 minutes, 8.0 GB) and `gls_gemm` fails. Under `make gls` it was stopped by the 1,200 s wall-clock limit without a result, and run directly with `+max_cycles=3000` it stopped at the cycle watchdog with no command retired, where the RTL finishes in 409 cycles. On the same model the register test `regs` passes, and `doorbell` and `gemm_single` stop at the watchdog too. A plain Verilog testbench written by hand for this (not kept in the repository) rings the doorbell on a malformed descriptor and answers the read. On the same netlist, Icarus reads the descriptor, reports `CMD_ERROR` and retires it within 15 cycles, as the RTL does, while the Verilator model (built like `make gls`) reads the descriptor and then stays busy, from any initial state. Two flop cells of the netlist behave correctly alone in Verilator, with and without the changes of the `make gls` copies. The failure therefore lies most likely in the Verilator model of the netlist, not in the design, but its cause has not been found and a hang of the synthesized design is not ruled out. `make xcheck` on the same netlist passes. |
 | Register-file write mask | `wmask_in` of the macros is taken as active high and tied to all ones. Neither the liberty nor the LEF view of the platform states its polarity, and the platform Verilog of `fakeregfile_32x46` never reads it. |
 | Controls not bounded by construction | The writer's input-stage load (`take_row`) and row load, and the parameter set select of `cmx_post`, reach their loads through the buffering of synthesis. They time with margin at DIM 32. |
 | Bounded proofs | The writer proof is bounded at 12 cycles and the drain credit proof at 30. The abort bound proof assumes a port drain time of 90 cycles that is argued, not proved. The writer proof checks the address formula and its operands, and containment in the output region is checked in simulation only. |
