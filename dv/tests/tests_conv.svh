@@ -141,12 +141,7 @@ endfunction
 
 function automatic void set_pixel_byte(input cmx_desc_t desc, input int y, input int x, input int c,
                                        input logic [7:0] value);
-  bit     [255:0] data;
-  longint         beat;
-  beat = pixel_beat(desc, y, x, c / 32);
-  cmx_spad_peek(int'(beat), data);
-  data[8*(c%32)+:8] = value;
-  cmx_spad_poke(int'(beat), data);
+  poke_byte(pixel_beat(desc, y, x, c / 32), c % 32, value);
 endfunction
 
 // Waits for every command, checks its results and reuses the scratchpad

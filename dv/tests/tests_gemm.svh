@@ -17,29 +17,25 @@ function automatic void set_params_const(input cmx_desc_t desc, input int bias,
   poke_params(desc.p_base, params);
 endfunction
 
+// Sets one byte of a scratchpad beat
+function automatic void poke_byte(input longint beat, input int offset, input logic [7:0] value);
+  bit [255:0] data;
+  cmx_spad_peek(int'(beat), data);
+  data[8*offset+:8] = value;
+  cmx_spad_poke(int'(beat), data);
+endfunction
+
 // Sets count bytes of row r of a strided byte matrix to one value
 function automatic void set_row(input longint base, input longint stride, input longint row,
                                 input longint count, input logic [7:0] value);
-  bit     [255:0] data;
-  longint         beat;
-  for (longint c = 0; c < count; c++) begin
-    beat = base + row * stride + c / 32;
-    cmx_spad_peek(int'(beat), data);
-    data[8*(c%32)+:8] = value;
-    cmx_spad_poke(int'(beat), data);
-  end
+  for (longint c = 0; c < count; c++) poke_byte(base + row * stride + c / 32, int'(c % 32), value);
 endfunction
 
 // Sets element (r, column) in every row of a strided byte matrix
 function automatic void set_column(input longint base, input longint stride, input longint rows,
                                    input longint column, input logic [7:0] value);
   for (longint r = 0; r < rows; r++) begin
-    bit     [255:0] data;
-    longint         beat;
-    beat = base + r * stride + column / 32;
-    cmx_spad_peek(int'(beat), data);
-    data[8*(column%32)+:8] = value;
-    cmx_spad_poke(int'(beat), data);
+    poke_byte(base + r * stride + column / 32, int'(column % 32), value);
   end
 endfunction
 

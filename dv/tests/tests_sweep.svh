@@ -16,13 +16,6 @@ task automatic make_room();
   if (alloc_next > 32'h6000) conv_recycle();
 endtask
 
-function automatic void poke_byte(input longint beat, input int offset, input logic [7:0] value);
-  bit [255:0] data;
-  cmx_spad_peek(int'(beat), data);
-  data[8*offset+:8] = value;
-  cmx_spad_poke(int'(beat), data);
-endfunction
-
 // A GEMM whose A or B rows may all share one beat row, so that K up to
 // 65,536 fits in the scratchpad. Shared rows use a stride of zero.
 function automatic cmx_desc_t long_gemm(input int unsigned m, input int unsigned n,
