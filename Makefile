@@ -117,6 +117,7 @@ GLS_TESTS   := gls_gemm
 ASAP7_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS    = $(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*RVT*.v) $(ASAP7_CELLS)/empty.v
 GLS_MACROS   = $(filter rtl/cmx_regfile_model.sv rtl/fakeregfile_%,$(RTL_SRC))
+GLS_SEQ      = dv/gls/asap7_seq.v
 GLS_COPIES  := 16
 GLS_LIBRARY := $(BUILD)/gls/cells.v
 GLS_SPREAD  := $(BUILD)/gls/netlist.v
@@ -156,15 +157,20 @@ gls-cells:
 # cell type (over 40,000 in the Dim 8 netlist). The build therefore reads
 # GLS_COPIES renamed copies of the cell models and spreads the netlist
 # instances over them in turn.
-# The timing-check notifier of each flop is tied low, because Verilator never
-# writes it and would otherwise schedule every flop in its own trigger domain.
-# Only the cell types that the netlist instantiates are copied.
-$(GLS_LIBRARY): $(GLS_NETLIST) | gls-cells
+# The flip-flops come from GLS_SEQ, behavioural models of the vendor cells
+# (the file says why); a vendor cell that still instantiates a sequential
+# UDP fails the build. The timing-check notifier of the vendor cells is tied
+# low, because Verilator never writes it. Only the cell types that the
+# netlist instantiates are copied.
+$(GLS_LIBRARY): $(GLS_NETLIST) $(GLS_SEQ) | gls-cells
 	@mkdir -p $(@D)
 	@awk 'FNR == NR { if ($$0 ~ /^  [A-Za-z0-9]+_ASAP7_75t_R /) used[$$1] = 1; next } \
-	      /^module / { keep = $$2 !~ /_ASAP7_75t_R$$/ || ($$2 in used) } \
+	      FILENAME == seq && /^module / { own[$$2] = 1 } \
+	      /^module / { keep = $$2 !~ /_ASAP7_75t_R$$/ || (($$2 in used) && (FILENAME == seq || !($$2 in own))) } \
 	      keep { print } \
-	      /^endmodule/ { keep = 1 }' keep=1 $< $(GLS_CELLS) > $(@D)/cells_used.v
+	      /^endmodule/ { keep = 1 }' keep=1 seq=$(GLS_SEQ) $< $(GLS_SEQ) $(GLS_CELLS) > $(@D)/cells_used.v
+	@! grep -nE '^\s+altos_(dff|latch)' $(@D)/cells_used.v || \
+	  { echo "a sequential cell of the netlist has no model in $(GLS_SEQ)"; exit 1; }
 	@for copy in $$(seq 0 $$(($(GLS_COPIES) - 1))); do \
 	  sed -e "s/\([A-Za-z0-9]*_ASAP7_75t_R\)\b/\1_$$copy/g" \
 	      -e "s/^\(\s*\)reg notifier;/\1wire notifier = 1'b0;/" $(@D)/cells_used.v; \
