@@ -196,3 +196,98 @@ hold.
        the section states it.
      - ``tb_cmx_ram_fifo``, ``tb_cmx_csr_table``, the top-level suite
 
+
+4 Findings of the late change review
+====================================
+
+Four changes made after the third review were reviewed in the same way. They
+are the read mux dropping a response with no read open, the launch hold of
+``cmx_feed`` after a flush, port delays taken from a register of the unit,
+and the behavioural flip-flop models of the netlist build.
+
+For the read mux the review worked a response in the cycle of a port
+handshake, also with a requester accepted in that cycle, a stray response
+(one with no read open) while requests are held in the output register and
+the skid, a stray in the first cycle after reset, strays on both ports at
+once, and strays in every cycle without an open read through six aborts, the
+flush cycles included. With the open count at its limit, at least
+``MaxOutstanding - 2`` reads are open on the port, so a response then always
+answers a read. The mux proof (``rd_mux_order``) leaves the port response
+free, and a cover run of its harness reaches each of the cases on one port.
+``spec_stray_response`` and ``rd_extra_rsp`` run the reset, held-request and
+two-port cases at the top level. No test of the suite raises a stray around
+an abort, and that case was run at DIM 8 outside the suite, where it passed.
+No fault was found.
+
+For the feed the review worked a flush followed at once by a tile, tiles
+with K = 1 offered from the flush cycle on, and a flush while the feed
+waits for a B row or for the drain credit. A flush comes only at the end of
+an abort, so the hold never applies in the utilization runs, and the
+utilization figure was measured with the hold in place. The assertion at the
+end of ``cmx_feed`` and the drain proof both require empty flags on every
+row in exactly the three cycles after a flush, and a hold one cycle short
+fails the drain proof at its fifth step. No test can offer a column within
+three cycles of a flush, so in simulation the concurrent form never meets
+the case that it guards, and the gap rests on the bounded drain proof. No
+fault was found.
+
+For the constraints the review checked that every input except ``clk`` and
+every output has a minimum and a maximum delay, and that every unit laid out
+has a register. A design without one stops ``read_sdc`` with an error,
+because the reference pin is then empty. The setup budgets compose. A path
+from unit X into unit Y has a slack of at least ``sX + sY - 1,500 ps``,
+where sX and sY are the worst slacks of the two unit runs, and this is at
+least 486 ps between any two units whose layouts completed, before skew and
+wire. The hold budgets do not compose, as finding 16 shows.
+
+For the netlist models each of the five modules was compared with its
+vendor cell in Icarus over 200,000 random steps of clock, data, set and
+reset. The polarity of QN and the priority of set over reset match the
+vendor tables, and with one asynchronous input tied the models match in
+every step. With both inputs driven they differ only when SETN rises while
+RESETN is still low, where the vendor cell goes to QN = 1 at once and the
+model waits for the next event. Every asynchronous reset in the RTL loads a
+constant, so synthesis ties the other input high (``cmx_feed`` mapped with
+``dfflibmap`` has 43 such flops with SETN tied and one with RESETN tied).
+X values and timing checks are not modelled. A netlist that uses
+``DFFLQNx1``, ``ICGx1``, ``DHLx1`` or ``SDFHx1`` stops the cell library rule
+of ``make gls``, and one that uses ``DFFHQNx2`` gets the behavioural model.
+The faults found are listed in the following table.
+
+.. list-table:: Findings of the late change review
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - A path that runs from a flop of one unit to a flop of another is
+       timed by neither unit run. Each run credits the other side with the
+       125 ps minimum delay, and the reference pin assumes that both clocks
+       arrive together. Timed in OpenSTA at the fast corner with the
+       constraint file, a driving unit of one ``DFFHQNx1`` had an output
+       hold slack of +153.6 ps and a receiving unit of one ``DFFHQNx1`` an
+       input hold slack of +114.1 ps. Joined, the path had +21.4 ps with
+       equal clocks and -1.6 ps with the receiving clock about 23 ps
+       later. ``cmx_feed`` drives the flag registers of PE(0, 0) in this
+       way, through one gate.
+     - medium
+     - Open. The crossings must be timed in an assembled layout of
+       ``cmx_top`` with propagated clocks, or the budgets made to compose,
+       for example with an output minimum delay of -125 ps so that each
+       driver supplies the delay that its receivers assume.
+     - None
+   * - 17
+     - The ``make gls`` result in the README and in section 6.4 of the
+       synthesis document comes from the build with the vendor flip-flops,
+       and the README still says that the cause of the failure was not
+       found. The target now builds the behavioural models and no run of it
+       is recorded, so the release table gives a result for a model that
+       the Makefile no longer builds.
+     - low
+     - Open. Run ``make gls`` with the models and record the result, or
+       state in both documents that it has not been run since.
+     - None
