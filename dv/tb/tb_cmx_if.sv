@@ -42,11 +42,9 @@ interface tb_cmx_if;
   logic                   hold_a;
   logic                   hold_b;
   logic                   hold_wr;
-  logic                   extra_a;
-  logic                   extra_b;
-  int unsigned            write_limit;
   logic                   stray_a;
   logic                   stray_b;
+  int unsigned            write_limit;
 
   // scratchpad statistics
   int unsigned            reads_a;
@@ -54,8 +52,8 @@ interface tb_cmx_if;
   int unsigned            open_a;
   int unsigned            open_b;
   int unsigned            writes;
-  int unsigned            extras_a;
-  int unsigned            extras_b;
+  int unsigned            strays_a;
+  int unsigned            strays_b;
 
   // counter deposits
   logic                   deposit_valid;

@@ -1037,8 +1037,6 @@ class tb_env #(
     vif.hold_a        = 1'b0;
     vif.hold_b        = 1'b0;
     vif.hold_wr       = 1'b0;
-    vif.extra_a       = 1'b0;
-    vif.extra_b       = 1'b0;
     vif.stray_a       = 1'b0;
     vif.stray_b       = 1'b0;
     vif.write_limit   = '1;

@@ -11,7 +11,7 @@ module tb_spad_rd
     input  int unsigned latency,
     input  int unsigned stall_pct,
     input  logic        hold,
-    input  logic        extra,
+    input  logic        stray,
     // port
     input  logic        req_valid,
     output logic        req_ready,
@@ -21,7 +21,7 @@ module tb_spad_rd
     // statistics
     output int unsigned accepted,
     output int unsigned open_reads,
-    output int unsigned extras
+    output int unsigned strays
 );
 
   // Consecutive random stalls stop at seven, which keeps the abort bound of
@@ -33,21 +33,29 @@ module tb_spad_rd
     cmx_rd_rsp_t     rsp;
   } pending_t;
 
-  pending_t        pending   [$];
+  pending_t        pending      [$];
   longint unsigned now;
   longint unsigned last_due;
   int unsigned     stall_run;
+  logic            answer_valid;
+  logic            quiet;
+
+  // Unlike the other settings, stray acts in the cycle in which it is high,
+  // so that a test can place a stray response in the first cycle after a
+  // reset release. It is presented only while no read is open on the port.
+  assign rsp_valid = answer_valid || (stray && quiet);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending.delete();
-      req_ready  <= 1'b0;
-      rsp_valid  <= 1'b0;
-      rsp        <= '0;
-      accepted   <= 0;
-      open_reads <= 0;
-      extras     <= 0;
-      stall_run  <= 0;
+      req_ready    <= 1'b0;
+      answer_valid <= 1'b0;
+      quiet        <= 1'b1;
+      rsp          <= '0;
+      accepted     <= 0;
+      open_reads   <= 0;
+      strays       <= 0;
+      stall_run    <= 0;
       last_due = 0;
       now      = 0;
     end else begin
@@ -56,6 +64,9 @@ module tb_spad_rd
       bit              [255:0] data;
       int unsigned             open_next;
       longint unsigned         lat;
+
+      // strays of the cycle that ends here
+      if (stray && quiet) strays <= strays + 1;
 
       // accept
       open_next = open_reads;
@@ -73,18 +84,15 @@ module tb_spad_rd
 
       // respond in order
       if (pending.size() != 0 && pending[0].due == now + 1) begin
-        rsp_valid <= 1'b1;
-        rsp       <= pending[0].rsp;
+        answer_valid <= 1'b1;
+        quiet        <= 1'b0;
+        rsp          <= pending[0].rsp;
         pending.pop_front();
         open_next--;
-      end else if (extra && pending.size() == 0) begin
-        // a response with no read open, which the engine must ignore
-        rsp_valid <= 1'b1;
-        rsp       <= '{err: 1'($urandom), data: random_beat()};
-        extras    <= extras + 1;
       end else begin
-        rsp_valid <= 1'b0;
-        rsp       <= '{err: 1'($urandom), data: random_beat()};
+        answer_valid <= 1'b0;
+        quiet        <= pending.size() == 0;
+        rsp          <= '{err: 1'($urandom), data: random_beat()};
       end
       open_reads <= open_next;
 

@@ -34,16 +34,10 @@ module tb_top;
   // Design and port models
   // ==========================================================================
   cmx_axil_req_t axil_req;
-  logic          spad_a_rsp_valid;
   logic          rd_a_rsp_valid;
   cmx_rd_rsp_t   rd_a_rsp;
-  logic          spad_b_rsp_valid;
   logic          rd_b_rsp_valid;
   cmx_rd_rsp_t   rd_b_rsp;
-
-  // A test may raise a response that answers no read
-  assign rd_a_rsp_valid = spad_a_rsp_valid || ifc.stray_a;
-  assign rd_b_rsp_valid = spad_b_rsp_valid || ifc.stray_b;
 
   assign axil_req = '{
           aw_addr: ifc.aw_addr,
@@ -88,15 +82,15 @@ module tb_top;
       .latency   (ifc.rd_latency),
       .stall_pct (ifc.stall_a_pct),
       .hold      (ifc.hold_a),
-      .extra     (ifc.extra_a),
+      .stray     (ifc.stray_a),
       .req_valid (ifc.rd_a_req_valid),
       .req_ready (ifc.rd_a_req_ready),
       .req       (ifc.rd_a_req),
-      .rsp_valid (spad_a_rsp_valid),
+      .rsp_valid (rd_a_rsp_valid),
       .rsp       (rd_a_rsp),
       .accepted  (ifc.reads_a),
       .open_reads(ifc.open_a),
-      .extras    (ifc.extras_a)
+      .strays    (ifc.strays_a)
   );
 
   tb_spad_rd spad_b (
@@ -105,15 +99,15 @@ module tb_top;
       .latency   (ifc.rd_latency),
       .stall_pct (ifc.stall_b_pct),
       .hold      (ifc.hold_b),
-      .extra     (ifc.extra_b),
+      .stray     (ifc.stray_b),
       .req_valid (ifc.rd_b_req_valid),
       .req_ready (ifc.rd_b_req_ready),
       .req       (ifc.rd_b_req),
-      .rsp_valid (spad_b_rsp_valid),
+      .rsp_valid (rd_b_rsp_valid),
       .rsp       (rd_b_rsp),
       .accepted  (ifc.reads_b),
       .open_reads(ifc.open_b),
-      .extras    (ifc.extras_b)
+      .strays    (ifc.strays_b)
   );
 
   tb_spad_wr spad_wr (
@@ -151,9 +145,9 @@ module tb_top;
   ) coverage (
       .ifc           (ifc),
       .axil_req      (axil_req),
-      .rd_a_rsp_valid(spad_a_rsp_valid),
+      .rd_a_rsp_valid(rd_a_rsp_valid),
       .rd_a_rsp      (rd_a_rsp),
-      .rd_b_rsp_valid(spad_b_rsp_valid),
+      .rd_b_rsp_valid(rd_b_rsp_valid),
       .rd_b_rsp      (rd_b_rsp),
       .seq_busy      (dut.seq_busy),
       .seq_idle      (dut.seq_idle),

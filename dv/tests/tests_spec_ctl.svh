@@ -24,10 +24,11 @@ task automatic tracker_pause();
   wait_cycles(10);
 endtask
 
-// Raises one response that answers no read
-task automatic raise_stray(input bit port_b);
-  if (port_b) vif.stray_b <= 1'b1;
-  else vif.stray_a <= 1'b1;
+// Raises one response that answers no read on each chosen port, in the
+// cycle after the current edge
+task automatic raise_stray(input bit on_a, input bit on_b);
+  vif.stray_a <= on_a;
+  vif.stray_b <= on_b;
   @(posedge vif.clk);
   vif.stray_a <= 1'b0;
   vif.stray_b <= 1'b0;
@@ -513,8 +514,8 @@ task automatic test_spec_stray_response();
   engine_start(16'h0000);
 
   // idle engine
-  raise_stray(0);
-  raise_stray(1);
+  raise_stray(1, 0);
+  raise_stray(0, 1);
   submit(make_gemm(Dim + 1, Dim + 2, 40));
   wait_retired();
 
@@ -523,9 +524,9 @@ task automatic test_spec_stray_response();
   submit(make_gemm(Dim, Dim, 64));
   wait_stalled_request(0);
   if (vif.open_a != 0) fail("a read is open on port A");
-  raise_stray(0);
+  raise_stray(1, 0);
   wait_cycles(3);
-  raise_stray(0);
+  raise_stray(1, 0);
   vif.hold_a = 1'b0;
   wait_retired();
 
@@ -534,7 +535,7 @@ task automatic test_spec_stray_response();
   submit(make_gemm(2 * Dim, Dim, 64));
   wait_stalled_request(1);
   if (vif.open_b != 0) fail("a read is open on port B");
-  raise_stray(1);
+  raise_stray(0, 1);
   vif.hold_b = 1'b0;
   wait_retired();
 
@@ -546,11 +547,7 @@ task automatic test_spec_stray_response();
   while (desc_reads[slot] == reads_before) @(posedge vif.clk);
   wait_cycles(3);
   pulse_reset(1);
-  vif.stray_a <= 1'b1;
-  vif.stray_b <= 1'b1;
-  @(posedge vif.clk);
-  vif.stray_a <= 1'b0;
-  vif.stray_b <= 1'b0;
+  raise_stray(1, 1);
   vif.rd_latency = 4;
   tracker_on     = 1;
   engine_start(16'h0000);

@@ -8,37 +8,37 @@
 // Every cycle in which no read is open on a port carries a response with
 // random data and error bit. The engine must ignore all of them.
 task automatic test_rd_extra_rsp();
-  int unsigned extras_idle_a;
-  int unsigned extras_idle_b;
-  int unsigned extras_busy_a;
-  int unsigned extras_busy_b;
+  int unsigned strays_idle_a;
+  int unsigned strays_idle_b;
+  int unsigned strays_busy_a;
+  int unsigned strays_busy_b;
   int unsigned last_a;
   int unsigned last_b;
   bit          watching;
 
   engine_start(16'h0000);
-  vif.extra_a = 1'b1;
-  vif.extra_b = 1'b1;
+  vif.stray_a = 1'b1;
+  vif.stray_b = 1'b1;
   wait_cycles(40);
-  extras_idle_a = vif.extras_a;
-  extras_idle_b = vif.extras_b;
+  strays_idle_a = vif.strays_a;
+  strays_idle_b = vif.strays_b;
 
   // responses between and inside commands, some while a request waits
-  extras_busy_a = 0;
-  extras_busy_b = 0;
+  strays_busy_a = 0;
+  strays_busy_b = 0;
   watching = 1;
   fork
     begin
-      last_a = vif.extras_a;
-      last_b = vif.extras_b;
+      last_a = vif.strays_a;
+      last_b = vif.strays_b;
       while (watching) begin
         @(posedge vif.clk);
         if (head_seen != sw_tail) begin
-          extras_busy_a += vif.extras_a - last_a;
-          extras_busy_b += vif.extras_b - last_b;
+          strays_busy_a += vif.strays_a - last_a;
+          strays_busy_b += vif.strays_b - last_b;
         end
-        last_a = vif.extras_a;
-        last_b = vif.extras_b;
+        last_a = vif.strays_a;
+        last_b = vif.strays_b;
       end
     end
   join_none
@@ -61,25 +61,25 @@ task automatic test_rd_extra_rsp();
   watching = 0;
 
   // and the engine still runs without them
-  vif.extra_a = 1'b0;
-  vif.extra_b = 1'b0;
+  vif.stray_a = 1'b0;
+  vif.stray_b = 1'b0;
   submit(make_gemm(Dim, Dim + 2, 24));
   wait_retired();
 
-  if (extras_idle_a == 0 || extras_idle_b == 0)
+  if (strays_idle_a == 0 || strays_idle_b == 0)
     fail("no response was injected on an idle port");
-  if (extras_busy_a == 0 || extras_busy_b == 0)
+  if (strays_busy_a == 0 || strays_busy_b == 0)
     fail($sformatf(
          "no response was injected while a command ran (port A %0d, port B %0d)",
-         extras_busy_a,
-         extras_busy_b
+         strays_busy_a,
+         strays_busy_b
          ));
   result_note = $sformatf(
       " extra responses A %0d (%0d busy), B %0d (%0d busy)",
-      vif.extras_a,
-      extras_busy_a,
-      vif.extras_b,
-      extras_busy_b
+      vif.strays_a,
+      strays_busy_a,
+      vif.strays_b,
+      strays_busy_b
   );
   declare_checked(staged_int, staged_fp8);
 endtask
