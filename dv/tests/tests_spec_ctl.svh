@@ -34,6 +34,17 @@ task automatic raise_stray(input bit on_a, input bit on_b);
   vif.stray_b <= 1'b0;
 endtask
 
+task automatic expect_strays(input int unsigned on_a, input int unsigned on_b);
+  if (vif.strays_a != on_a || vif.strays_b != on_b)
+    fail($sformatf(
+         "stray responses presented A %0d B %0d, expected A %0d B %0d",
+         vif.strays_a,
+         vif.strays_b,
+         on_a,
+         on_b
+         ));
+endtask
+
 // ============================================================================
 // Unaligned addresses, read-only words and doorbell index bits
 // ============================================================================
@@ -518,6 +529,7 @@ task automatic test_spec_stray_response();
   raise_stray(0, 1);
   submit(make_gemm(Dim + 1, Dim + 2, 40));
   wait_retired();
+  expect_strays(1, 1);
 
   // descriptor read presented and held, no read open
   vif.hold_a = 1'b1;
@@ -529,6 +541,7 @@ task automatic test_spec_stray_response();
   raise_stray(1, 0);
   vif.hold_a = 1'b0;
   wait_retired();
+  expect_strays(3, 1);
 
   // operand read presented and held on port B, no read open
   vif.hold_b = 1'b1;
@@ -538,6 +551,7 @@ task automatic test_spec_stray_response();
   raise_stray(0, 1);
   vif.hold_b = 1'b0;
   wait_retired();
+  expect_strays(3, 2);
 
   // a scratchpad that answers a read from before a reset in the first cycle after it
   vif.rd_latency = 20;
@@ -556,4 +570,5 @@ task automatic test_spec_stray_response();
   compare_results();
   submit(make_gemm(Dim, 2 * Dim, 40));
   wait_retired();
+  expect_strays(1, 1);
 endtask
