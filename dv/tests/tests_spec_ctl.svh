@@ -24,13 +24,25 @@ task automatic tracker_pause();
   wait_cycles(10);
 endtask
 
-// Raises one response that answers no read
-task automatic raise_stray(input bit port_b);
-  if (port_b) vif.stray_b <= 1'b1;
-  else vif.stray_a <= 1'b1;
+// Raises one response that answers no read on each chosen port, in the
+// cycle after the current edge
+task automatic raise_stray(input bit on_a, input bit on_b);
+  vif.stray_a <= on_a;
+  vif.stray_b <= on_b;
   @(posedge vif.clk);
   vif.stray_a <= 1'b0;
   vif.stray_b <= 1'b0;
+endtask
+
+task automatic expect_strays(input int unsigned on_a, input int unsigned on_b);
+  if (vif.strays_a != on_a || vif.strays_b != on_b)
+    fail($sformatf(
+         "stray responses presented A %0d B %0d, expected A %0d B %0d",
+         vif.strays_a,
+         vif.strays_b,
+         on_a,
+         on_b
+         ));
 endtask
 
 // ============================================================================
@@ -513,30 +525,33 @@ task automatic test_spec_stray_response();
   engine_start(16'h0000);
 
   // idle engine
-  raise_stray(0);
-  raise_stray(1);
+  raise_stray(1, 0);
+  raise_stray(0, 1);
   submit(make_gemm(Dim + 1, Dim + 2, 40));
   wait_retired();
+  expect_strays(1, 1);
 
   // descriptor read presented and held, no read open
   vif.hold_a = 1'b1;
   submit(make_gemm(Dim, Dim, 64));
   wait_stalled_request(0);
   if (vif.open_a != 0) fail("a read is open on port A");
-  raise_stray(0);
+  raise_stray(1, 0);
   wait_cycles(3);
-  raise_stray(0);
+  raise_stray(1, 0);
   vif.hold_a = 1'b0;
   wait_retired();
+  expect_strays(3, 1);
 
   // operand read presented and held on port B, no read open
   vif.hold_b = 1'b1;
   submit(make_gemm(2 * Dim, Dim, 64));
   wait_stalled_request(1);
   if (vif.open_b != 0) fail("a read is open on port B");
-  raise_stray(1);
+  raise_stray(0, 1);
   vif.hold_b = 1'b0;
   wait_retired();
+  expect_strays(3, 2);
 
   // a scratchpad that answers a read from before a reset in the first cycle after it
   vif.rd_latency = 20;
@@ -546,11 +561,7 @@ task automatic test_spec_stray_response();
   while (desc_reads[slot] == reads_before) @(posedge vif.clk);
   wait_cycles(3);
   pulse_reset(1);
-  vif.stray_a <= 1'b1;
-  vif.stray_b <= 1'b1;
-  @(posedge vif.clk);
-  vif.stray_a <= 1'b0;
-  vif.stray_b <= 1'b0;
+  raise_stray(1, 1);
   vif.rd_latency = 4;
   tracker_on     = 1;
   engine_start(16'h0000);
@@ -559,4 +570,5 @@ task automatic test_spec_stray_response();
   compare_results();
   submit(make_gemm(Dim, 2 * Dim, 40));
   wait_retired();
+  expect_strays(1, 1);
 endtask
