@@ -961,6 +961,7 @@ class tb_env #(
       "spec_malformed_prefetch": test_spec_malformed_prefetch();
       "spec_slot_rewrite": test_spec_slot_rewrite();
       "spec_stray_response": test_spec_stray_response();
+      "spec_stray_abort": test_spec_stray_abort();
       "gls_gemm": test_gls_gemm();
       "rd_extra_rsp": test_rd_extra_rsp();
       "chain_reads": test_chain_reads();

@@ -572,3 +572,37 @@ task automatic test_spec_stray_response();
   wait_retired();
   expect_strays(1, 1);
 endtask
+
+// ============================================================================
+// Stray responses through aborts
+// ============================================================================
+// Both ports carry a stray response in every cycle without an open read,
+// through six aborts at growing depths of a command, flush cycles included
+task automatic test_spec_stray_abort();
+  longint unsigned taken;
+  longint unsigned done;
+  int              slot;
+
+  declare_checked(6, 0);
+  engine_start(16'h0000, 4'b0100);
+  vif.stray_a <= 1'b1;
+  vif.stray_b <= 1'b1;
+
+  for (int round = 0; round < 6; round++) begin
+    slot = int'(staged_tail[5:0]);
+    submit(make_gemm(2 * Dim, 2 * Dim, 256));
+    wait_operand_reads(5 * round + 1);
+    abort_write(taken);
+    await_abort_done(done, 2000);
+    resume_after_abort();
+    submit(make_gemm(Dim + 1, Dim + 2, 40));
+    wait_retired();
+    if (dut_code[slot] != ST_ABORTED)
+      fail($sformatf("round %0d: slot %0d retired %s", round, slot, code_name(dut_code[slot])));
+  end
+
+  vif.stray_a <= 1'b0;
+  vif.stray_b <= 1'b0;
+  if (vif.strays_a == 0 || vif.strays_b == 0) fail("no stray response was presented");
+  result_note = $sformatf(" stray responses A %0d, B %0d", vif.strays_a, vif.strays_b);
+endtask

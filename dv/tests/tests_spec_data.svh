@@ -17,8 +17,8 @@ task automatic test_rd_extra_rsp();
   bit          watching;
 
   engine_start(16'h0000);
-  vif.stray_a = 1'b1;
-  vif.stray_b = 1'b1;
+  vif.stray_a <= 1'b1;
+  vif.stray_b <= 1'b1;
   wait_cycles(40);
   strays_idle_a = vif.strays_a;
   strays_idle_b = vif.strays_b;
@@ -61,8 +61,8 @@ task automatic test_rd_extra_rsp();
   watching = 0;
 
   // and the engine still runs without them
-  vif.stray_a = 1'b0;
-  vif.stray_b = 1'b0;
+  vif.stray_a <= 1'b0;
+  vif.stray_b <= 1'b0;
   submit(make_gemm(Dim, Dim + 2, 24));
   wait_retired();
 
