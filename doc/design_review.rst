@@ -102,9 +102,8 @@ are run by ``make formal``.
      - medium
      - A head write is taken only while disabled and idle and only if it
        moves forward and not past the tail.
-     - ``doorbell``, ``err_doorbells``. Partly: the head check is run
-       with heads one slot past the tail, and the failing case itself
-       (head 0x40 on an empty ring) is not run.
+     - ``doorbell``, ``err_doorbells``, and ``spec_head_wrap``, which
+       runs the failing case with a valid descriptor in every slot
    * - 11
      - A 32-bit per-command NaN count wrapped to zero with stride-0 all-NaN
        operands.

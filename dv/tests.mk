@@ -73,6 +73,7 @@ TESTS_DIM8 := regs doorbell coincident \
               rd_extra_rsp chain_reads write_order overlap_inputs poison_counts \
               spec_axil_access spec_read_update spec_enable_abort_done spec_abort_counts \
               spec_malformed_prefetch spec_slot_rewrite spec_stray_response spec_stray_abort \
+              spec_head_wrap \
               sweep_long.1 sweep_long.2 sweep_conv_wide.1 sweep_conv_wide.2 \
               sweep_read_faults.1 sweep_read_faults.2 sweep_abort_drain.1 sweep_abort_drain.2 \
               sweep_reset_random.1 sweep_reset_random.2 sweep_enable_toggle.1 sweep_enable_toggle.2 \

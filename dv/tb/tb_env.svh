@@ -962,6 +962,7 @@ class tb_env #(
       "spec_slot_rewrite": test_spec_slot_rewrite();
       "spec_stray_response": test_spec_stray_response();
       "spec_stray_abort": test_spec_stray_abort();
+      "spec_head_wrap": test_spec_head_wrap();
       "gls_gemm": test_gls_gemm();
       "rd_extra_rsp": test_rd_extra_rsp();
       "chain_reads": test_chain_reads();

@@ -606,3 +606,41 @@ task automatic test_spec_stray_abort();
   if (vif.strays_a == 0 || vif.strays_b == 0) fail("no stray response was presented");
   result_note = $sformatf(" stray responses A %0d, B %0d", vif.strays_a, vif.strays_b);
 endtask
+
+// ============================================================================
+// Head 0x40 on an empty ring
+// ============================================================================
+// Every slot holds a valid descriptor from before, so a head of 0x40 taken on
+// the empty ring would run all 64 of them
+task automatic test_spec_head_wrap();
+  cmx_desc_t       stale;
+  logic     [ 1:0] resp;
+  longint unsigned taken;
+  int unsigned     reads_before;
+  int unsigned     reads_after;
+
+  declare_checked(1, 0);
+  engine_start(16'h0000);
+  stale = make_gemm(Dim, Dim, 32);
+  for (int slot = 0; slot < RingSlots; slot++) cmx_spad_poke(int'(ring_base) + slot, stale);
+
+  reg_write(RegCtrl, 32'h0);
+  wait_idle();
+  axil_write(RegRingHead, 32'h40, resp, taken, 0);
+  reg_expect(RegRingHead, 32'h0);
+  expect_doorbell_error("head 0x40 on an empty ring");
+
+  // enabled again, no slot is read
+  reads_before = desc_reads.sum();
+  reg_write(RegCtrl, 32'h1);
+  wait_cycles(200);
+  reads_after = desc_reads.sum();
+  if (reads_after != reads_before)
+    fail($sformatf("%0d stale slots were read", reads_after - reads_before));
+  reg_expect(RegRingHead, 32'h0);
+  reg_expect(RegRingTail, 32'h0);
+
+  // the ring still runs
+  submit(make_gemm(Dim + 1, Dim, 40));
+  wait_retired();
+endtask

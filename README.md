@@ -209,7 +209,7 @@ clone (`scripts/mutants_prove.sh 16`). The limit is now 1,800 s, and
 | Bounded proofs | The writer proof is bounded at 12 cycles and the drain credit proof at 30. The abort bound proof assumes a port drain time of 90 cycles that is argued, not proved. The writer proof checks the address formula and its operands, and containment in the output region is checked in simulation only. |
 | Unhit coverage points | A per-command saturation count reaching 2^32 (`cmx_post`) is not reachable in simulation and is covered by the counter proof. Two `default` arms of sequencer state cases and the same-cycle read and write arm of the register-file model are not reached. |
 | Coverage sampling | Read-error positions are classified for GEMM tiles only. The status-table read that meets a status write in one cycle is reached only by the unit test `tb_cmx_csr_table`. |
-| Review findings covered in part | Finding 10 (head doorbell checks) is tested with heads one slot past the tail, not with its own case of head 0x40 on an empty ring. Finding 11 (counter saturation) is covered by the counter proof and assertions, as no simulation reaches 2^32 events. |
+| Review finding covered in part | Finding 11 (counter saturation) is covered by the counter proof and assertions, as no simulation reaches 2^32 events. |
 | Random ranges | The random generators draw GEMM sizes up to 3 x DIM and K up to 200, and CONV dilation up to 2. Long K, large M and N, wide kernels with dilation, random read faults, aborts in the drain and random resets are reached by the `sweep_*` tests, and in-place GEMM and regions at the scratchpad end by directed tests only. A sweep of 1,744 further seeds of the random tests ran at DIM 8 only and found no failure. |
 | Checker declarations | Tests that abort or reset declare the commands that must complete, so their checker counts are lower bounds |
 | Mutant rows 8 and 24 | Waived as equivalent without a proof (reasons in `dv/mutants.tsv`). Row 4 keeps its fault on a line whose signal name changed after the draw. |
