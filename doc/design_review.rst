@@ -287,6 +287,6 @@ The faults found are listed in the following table.
        is recorded, so the release table gives a result for a model that
        the Makefile no longer builds.
      - low
-     - Open. Run ``make gls`` with the models and record the result, or
-       state in both documents that it has not been run since.
-     - None
+     - Fixed. ``make gls`` ran with the models on the netlist of revision
+       ebf46d9 and passed, and both documents give that run.
+     - ``make gls``
