@@ -87,19 +87,18 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 
 ## Measured results
 
-This is the release 1.0 candidate (`CHANGELOG.rst`). It is not signed off,
-because the DIM 8 netlist fails the gate-level test and the layouts of
-three units did not complete (Known issues). The block was built,
-simulated and synthesized at DIM 32 and DIM 8, and laid out unit by unit at
-DIM 8, with the results and the gaps given below.
+This is release 1.0 (`CHANGELOG.rst`). The block was built, simulated and
+synthesized at DIM 32 and DIM 8, its DIM 8 netlist passed the gate-level
+test and the X check, and it was laid out unit by unit at DIM 8. The layouts
+of three units did not complete, and the unit boundaries are not timed
+together (Known issues).
 
 The figures below were measured with the make target named in each row. The
-CI figures come from one `.ci/run` on a clean clone of revision e00457f with
-an empty HOME and `CI_JOBS=4`, on an eight-core machine that was running
-layouts beside it. It took 49 minutes (97 CPU minutes) and passed every step
-except one: in `make mutants` the equivalence proof of row 16 reached its
-time limit, then 900 s, while it shared the machine with the mutant runs.
-The RTL of that revision is the RTL of this release.
+CI figures come from one `.ci/run` on a clean clone of revision be0867f with
+an empty HOME and `CI_JOBS=3`, on an eight-core machine that was building
+the gate-level model and routing a layout beside it. It passed in 32
+minutes (93 CPU minutes). The RTL of that revision is the RTL of this
+release. The one later test, `spec_head_wrap`, passed when run alone.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -108,26 +107,22 @@ The RTL of that revision is the RTL of this release.
 | Malformed descriptor, empty ring, doorbell to status | at most 16 cycles | 16 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Malformed descriptor behind a running command | at most 16 cycles | at most 3 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Abort to `ABORT_DONE` under traffic | at most 300 cycles | at most 14 cycles | `make test` (`abort_sweep`) |
-| Top-level, unit and model tests | all pass | 135 passed, 0 failed | `make test` |
+| Top-level, unit and model tests | all pass | 136 passed, 0 failed | `make test` |
 | Line coverage of the RTL (Verilator line points) | at least 90% | 442 of 445, 99.3% | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 477 of 478, 99.8% | `make coverage` |
 | Functional cover points of the test plan | every bin | 168 of 168 bins | `make coverage` |
 | Formal proofs | all pass | 8 passed, 0 failed | `make formal` |
-| Deliberate test bugs (mutants) | every one caught, proved equivalent or waived | 24 caught, 3 proved equivalent, 2 waived, row 16 proof stopped at its limit in CI and passed alone (5 min) | `make mutants` |
-| DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 328,039 cells, 43,796 um2, worst slack +153.7 ps | `make synth` (revision dc6356f) |
-| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,070,384 cells, 389,813 um2, worst slack +556.6 ps | `make synth` (revision dc6356f) |
-| DIM 8 netlist in the top-level test `gls_gemm` | pass | fails: no command retired (see Known issues) | `make gls` (netlist of revision dc6356f) |
-| DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision dc6356f) |
+| Deliberate test bugs (mutants) | every one caught, proved equivalent or waived | 24 caught, 4 proved equivalent, 2 waived | `make mutants` |
+| DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 326,846 cells, 43,670 um2, worst slack +150.9 ps | `make synth` (revision ebf46d9) |
+| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,070,413 cells, 389,829 um2, worst slack +556.6 ps | `make synth` (revision ebf46d9) |
+| DIM 8 netlist in the top-level test `gls_gemm` | pass | pass, 3 commands retired in 409 cycles as in RTL | `make gls` (netlist of revision ebf46d9) |
+| DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision ebf46d9) |
 | DIM 8 unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | passed for 10 of the 14 units (`cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq`, `cmx_desc_check`, `cmx_stage_b`, `cmx_feed`, `cmx_pe`, `cmx_writer`) and both hardened blocks. `cmx_stage_a`, `cmx_post`, `cmx_pe_array` and the stand-alone `cmx_post_lane` did not complete (Known issues). | `make pnr` (revisions in `syn/README.rst`) |
 
-`make test-util` ran the two utilization tests alone on the same clone after
-CI and gave 99.70% and 79.27% (2 passed, 0 failed). The RTL changed after
-revision dc6356f in two places, the read port mux (a response with no read
-open is dropped) and `cmx_feed` (launch is held for two cycles after a
-flush). Synthesis, `make gls` and `make xcheck` were not rerun after these
-changes. `syn/README.rst` gives the synthesis and layout figures in full,
-and the formal proofs are listed in section 11 of
-`doc/microarchitecture.rst`.
+`make test-util` ran the two utilization tests alone on the same clone
+after CI and gave 99.70% and 79.27% (2 passed, 0 failed). `syn/README.rst`
+gives the synthesis, layout and gate-level figures in full, and the formal
+proofs are listed in section 11 of `doc/microarchitecture.rst`.
 
 ## Verification
 
@@ -186,11 +181,8 @@ The mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, one line
 each, drawn across the units. `make mutants` applies each to a copy and runs
 its test, and the equivalence proof of a surviving row marked equivalent
 (`dv/mutants_eqy`) runs in the same slot. In the CI run 24 were caught by a
-test, rows 1, 2 and 7 were proved equivalent, and rows 8 and 24 are waived
-with the reason given in the table. The proof of row 16 stopped at its limit
-of 900 s in that run and passed in 5 minutes when run alone on the same
-clone (`scripts/mutants_prove.sh 16`). The limit is now 1,800 s, and
-`.ci/run` was not rerun after that change.
+test, rows 1, 2, 7 and 16 were proved equivalent, and rows 8 and 24 are
+waived with the reason given in the table.
 
 ## Known issues
 
@@ -198,12 +190,13 @@ clone (`scripts/mutants_prove.sh 16`). The limit is now 1,800 s, and
 | --- | --- |
 | Layout of `cmx_stage_a` | Not routed after two runs. The second completed placement and CTS and was stopped by the kernel for memory (10.3 GB) at 80% of the first detailed-routing iteration, with 6,878 violations and rising (`syn/README.rst` section 6.5). |
 | Layout of `cmx_post` | Not routed after three runs. The first two failed hold after CTS by up to 567 ps with port delays from the ideal clock edge. The third, with port delays from a register of the unit, repaired hold and routed globally, and its detailed routing was stopped twice by the kernel for memory at 11.9 GB and 13.6 GB. |
-| Layout of `cmx_pe_array` | Not routed. The first two runs failed hold after CTS (by up to 1,219.7 ps with port delays from the ideal clock edge, then by up to 487.6 ps at the PE `flush` pins with CTS ignoring the insertion delay of the PE blocks) and stopped at the hold buffer limit. The third, with both fixed, repaired hold in CTS with 350 buffers, routed globally, and was stopped at 70% of its first detailed-routing iteration (1,991 violations, 15.0 GB) to free memory for the gate-level investigation, as it could not finish in the time left. |
+| Layout of `cmx_pe_array` | Not routed after four runs. The first two failed hold after CTS (by up to 1,219.7 ps with port delays from the ideal clock edge, then by up to 487.6 ps at the PE `flush` pins with CTS ignoring the insertion delay of the PE blocks) and stopped at the hold buffer limit. The third, with both fixed, repaired hold in CTS with 350 buffers and routed globally. Its detailed routing was stopped at 70% of the first iteration, and resumed in a fourth run, which finished the first iteration with 3,395 violations (peak 15.6 GB) and was stopped by the kernel for memory in the second at 2,631. |
 | Stand-alone layout of `cmx_post_lane` | Stopped in detailed routing to leave memory for `cmx_pe_array`. The module passed as the hardened block of `cmx_post`. |
 | Layout of DIM 32 and of `cmx_top` | Neither is placed or routed, so the slack of the distributed control after buffering is known from synthesis only |
-| Layouts and port delays | The unit layouts of revision dc6356f took the port delays of the SDC from the ideal clock edge. Later layouts take them from the clock at a register of the unit, which models neighbouring units on the same balanced clock tree (`syn/README.rst` section 3). The RTL of `cmx_feed` changed after dc6356f and its layout was not rerun. `cmx_rd_mux` was laid out again after its change. |
-| Synthesis revision | `make synth` ran on revision dc6356f. The two RTL changes after it (read port mux, feed launch hold) were not synthesized. |
-| `make gls` | `make gls` builds the DIM 8 netlist model (30 minutes, 8.0 GB) and `gls_gemm` fails. Under `make gls` it was stopped by the 1,200 s wall-clock limit without a result, and run directly with `+max_cycles=3000` it stopped at the cycle watchdog with no command retired, where the RTL finishes in 409 cycles. On the same model the register test `regs` passes, and `doorbell` and `gemm_single` stop at the watchdog too. A plain Verilog testbench written by hand for this (not kept in the repository) rings the doorbell on a malformed descriptor and answers the read. On the same netlist, Icarus reads the descriptor, reports `CMD_ERROR` and retires it within 15 cycles, as the RTL does, while the Verilator model (built like `make gls`) reads the descriptor and then stays busy, from any initial state. Two flop cells of the netlist behave correctly alone in Verilator, with and without the changes of the `make gls` copies. The failure therefore lies most likely in the Verilator model of the netlist, not in the design, but its cause has not been found and a hang of the synthesized design is not ruled out. `make xcheck` on the same netlist passes. |
+| Hold across unit boundaries | Each unit layout credits its neighbours with the 125 ps minimum port delay, so a path from a flop of one unit to a flop of the next is not checked for hold by either run. Two single-flop units that passed their own checks had +21.4 ps when joined and -1.6 ps with 23 ps of clock skew (design review finding 16). `cmx_feed` drives the flag registers of PE (0, 0) this way. It needs a layout of `cmx_top` with propagated clocks or budgets that add up across a boundary (`syn/README.rst` section 3). |
+| Layouts and port delays | The unit layouts of revisions b0080e7, 50b68ac and dc6356f took the port delays of the SDC from the ideal clock edge. Later layouts take them from the clock at a register of the unit, which models neighbouring units on the same balanced clock tree (`syn/README.rst` section 3). |
+| Flip-flop models of `make gls` | The gate-level test runs the ASAP7 flip-flops as behavioural models (`dv/gls/asap7_seq.v`), because Verilator 5.052 runs the vendor UDP tables so that one clock edge can pass a value through two flops in series. The models follow the cell function but leave out X values, timing checks and the release of one asynchronous input while the other is low (every such flop of the netlist ties one of them). `make xcheck` runs the vendor flip-flops in Icarus. |
+| Flush gap in simulation | No test offers a wavefront column within three cycles of a flush, so the launch hold of `cmx_feed` is checked by the bounded drain proof, and its concurrent assertion never meets the case it guards in simulation. |
 | Register-file write mask | `wmask_in` of the macros is taken as active high and tied to all ones. Neither the liberty nor the LEF view of the platform states its polarity, and the platform Verilog of `fakeregfile_32x46` never reads it. |
 | Controls not bounded by construction | The writer's input-stage load (`take_row`) and row load, and the parameter set select of `cmx_post`, reach their loads through the buffering of synthesis. They time with margin at DIM 32. |
 | Bounded proofs | The writer proof is bounded at 12 cycles and the drain credit proof at 30. The abort bound proof assumes a port drain time of 90 cycles that is argued, not proved. The writer proof checks the address formula and its operands, and containment in the output region is checked in simulation only. |
@@ -213,4 +206,4 @@ clone (`scripts/mutants_prove.sh 16`). The limit is now 1,800 s, and
 | Random ranges | The random generators draw GEMM sizes up to 3 x DIM and K up to 200, and CONV dilation up to 2. Long K, large M and N, wide kernels with dilation, random read faults, aborts in the drain and random resets are reached by the `sweep_*` tests, and in-place GEMM and regions at the scratchpad end by directed tests only. A sweep of 1,744 further seeds of the random tests ran at DIM 8 only and found no failure. |
 | Checker declarations | Tests that abort or reset declare the commands that must complete, so their checker counts are lower bounds |
 | Mutant rows 8 and 24 | Waived as equivalent without a proof (reasons in `dv/mutants.tsv`). Row 4 keeps its fault on a line whose signal name changed after the draw. |
-| CI time | `.ci/run` took 49 minutes with `CI_JOBS=4` on an eight-core machine that was running layouts beside it (97 CPU minutes), against an aim of half an hour, and failed at the row 16 proof limit (see Verification). It was not timed on a two-core machine. `make mutants` alone took 20 minutes with two mutants at a time. |
+| CI time | `.ci/run` took 32 minutes with `CI_JOBS=3` on an eight-core machine that was building the gate-level model and routing a layout beside it (93 CPU minutes), against an aim of half an hour. It was not timed on a two-core machine. |
