@@ -214,9 +214,8 @@ flush cycles included. With the open count at its limit, at least
 answers a read. The mux proof (``rd_mux_order``) leaves the port response
 free, and a cover run of its harness reaches each of the cases on one port.
 ``spec_stray_response`` and ``rd_extra_rsp`` run the reset, held-request and
-two-port cases at the top level. No test of the suite raises a stray around
-an abort, and that case was run at DIM 8 outside the suite, where it passed.
-No fault was found.
+two-port cases at the top level, and ``spec_stray_abort`` raises strays on
+both ports through six aborts, added after this review. No fault was found.
 
 For the feed the review worked a flush followed at once by a tile, tiles
 with K = 1 offered from the flush cycle on, and a flush while the feed

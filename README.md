@@ -115,7 +115,7 @@ release. The one later test, `spec_head_wrap`, passed when run alone.
 | Deliberate test bugs (mutants) | every one caught, proved equivalent or waived | 24 caught, 4 proved equivalent, 2 waived | `make mutants` |
 | DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 326,846 cells, 43,670 um2, worst slack +150.9 ps | `make synth` (revision ebf46d9) |
 | DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,070,413 cells, 389,829 um2, worst slack +556.6 ps | `make synth` (revision ebf46d9) |
-| DIM 8 netlist in the top-level test `gls_gemm` | pass | pass, 3 commands retired in 409 cycles as in RTL | `make gls` (netlist of revision ebf46d9) |
+| DIM 8 netlist in the top-level test `gls_gemm` | pass | pass, 3 commands retired in 409 cycles, as in the RTL | `make gls` (netlist of revision ebf46d9) |
 | DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision ebf46d9) |
 | DIM 8 unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | passed for 10 of the 14 units (`cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq`, `cmx_desc_check`, `cmx_stage_b`, `cmx_feed`, `cmx_pe`, `cmx_writer`) and both hardened blocks. `cmx_stage_a`, `cmx_post`, `cmx_pe_array` and the stand-alone `cmx_post_lane` did not complete (Known issues). | `make pnr` (revisions in `syn/README.rst`) |
 
@@ -190,9 +190,9 @@ waived with the reason given in the table.
 | --- | --- |
 | Layout of `cmx_stage_a` | Not routed after two runs. The second completed placement and CTS and was stopped by the kernel for memory (10.3 GB) at 80% of the first detailed-routing iteration, with 6,878 violations and rising (`syn/README.rst` section 6.5). |
 | Layout of `cmx_post` | Not routed after three runs. The first two failed hold after CTS by up to 567 ps with port delays from the ideal clock edge. The third, with port delays from a register of the unit, repaired hold and routed globally, and its detailed routing was stopped twice by the kernel for memory at 11.9 GB and 13.6 GB. |
-| Layout of `cmx_pe_array` | Not routed after four runs. The first two failed hold after CTS (by up to 1,219.7 ps with port delays from the ideal clock edge, then by up to 487.6 ps at the PE `flush` pins with CTS ignoring the insertion delay of the PE blocks) and stopped at the hold buffer limit. The third, with both fixed, repaired hold in CTS with 350 buffers and routed globally. Its detailed routing was stopped at 70% of the first iteration, and resumed in a fourth run, which finished the first iteration with 3,395 violations (peak 15.6 GB) and was stopped by the kernel for memory in the second at 2,631. |
+| Layout of `cmx_pe_array` | Not routed after four runs. The first two failed hold after CTS (by up to 1,219.7 ps, then 487.6 ps at the PE `flush` pins). The third repaired hold in CTS with 350 buffers and routed globally, and the fourth resumed its detailed routing, which had 3,395 violations after the first iteration and 2,631 at 20% of the second when the kernel stopped it for memory at 15.6 GB (`syn/README.rst` section 6.5). |
 | Stand-alone layout of `cmx_post_lane` | Stopped in detailed routing to leave memory for `cmx_pe_array`. The module passed as the hardened block of `cmx_post`. |
-| Layout of DIM 32 and of `cmx_top` | Neither is placed or routed, so the slack of the distributed control after buffering is known from synthesis only |
+| Layout of DIM 32 and of `cmx_top` | Not laid out. `cmx_top` is about 327,000 cells at DIM 8, past what the flow routes here, so layout runs unit by unit, and the reset synchronizer and the glue of `cmx_top` are in no unit run. The slack of the distributed control after buffering is known from synthesis only. |
 | Hold across unit boundaries | Each unit layout credits its neighbours with the 125 ps minimum port delay, so a path from a flop of one unit to a flop of the next is not checked for hold by either run. Two single-flop units that passed their own checks had +21.4 ps when joined and -1.6 ps with 23 ps of clock skew (design review finding 16). `cmx_feed` drives the flag registers of PE (0, 0) this way. It needs a layout of `cmx_top` with propagated clocks or budgets that add up across a boundary (`syn/README.rst` section 3). |
 | Layouts and port delays | The unit layouts of revisions b0080e7, 50b68ac and dc6356f took the port delays of the SDC from the ideal clock edge. Later layouts take them from the clock at a register of the unit, which models neighbouring units on the same balanced clock tree (`syn/README.rst` section 3). |
 | Flip-flop models of `make gls` | The gate-level test runs the ASAP7 flip-flops as behavioural models (`dv/gls/asap7_seq.v`), because Verilator 5.052 runs the vendor UDP tables so that one clock edge can pass a value through two flops in series. The models follow the cell function but leave out X values, timing checks and the release of one asynchronous input while the other is low (every such flop of the netlist ties one of them). `make xcheck` runs the vendor flip-flops in Icarus. |
@@ -203,7 +203,7 @@ waived with the reason given in the table.
 | Unhit coverage points | A per-command saturation count reaching 2^32 (`cmx_post`) is not reachable in simulation and is covered by the counter proof. Two `default` arms of sequencer state cases and the same-cycle read and write arm of the register-file model are not reached. |
 | Coverage sampling | Read-error positions are classified for GEMM tiles only. The status-table read that meets a status write in one cycle is reached only by the unit test `tb_cmx_csr_table`. |
 | Review finding covered in part | Finding 11 (counter saturation) is covered by the counter proof and assertions, as no simulation reaches 2^32 events. |
-| Random ranges | The random generators draw GEMM sizes up to 3 x DIM and K up to 200, and CONV dilation up to 2. Long K, large M and N, wide kernels with dilation, random read faults, aborts in the drain and random resets are reached by the `sweep_*` tests, and in-place GEMM and regions at the scratchpad end by directed tests only. A sweep of 1,744 further seeds of the random tests ran at DIM 8 only and found no failure. |
+| Random ranges | The random generators draw GEMM sizes up to 3 x DIM and K up to 200, and CONV dilation up to 2. Long K, large M and N, wide kernels with dilation, random read faults, aborts in the drain and random resets are reached by the `sweep_*` tests, and in-place GEMM and regions at the scratchpad end by directed tests only. A sweep of 1,744 further seeds of the random tests ran at DIM 8 only, on the revision that added the `sweep_*` tests, and found no failure. |
 | Checker declarations | Tests that abort or reset declare the commands that must complete, so their checker counts are lower bounds |
 | Mutant rows 8 and 24 | Waived as equivalent without a proof (reasons in `dv/mutants.tsv`). Row 4 keeps its fault on a line whose signal name changed after the draw. |
 | CI time | `.ci/run` took 32 minutes with `CI_JOBS=3` on an eight-core machine that was building the gate-level model and routing a layout beside it (93 CPU minutes), against an aim of half an hour. It was not timed on a two-core machine. |
