@@ -190,7 +190,7 @@ waived with the reason given in the table.
 | --- | --- |
 | Layout of `cmx_stage_a` | Not routed after two runs. The second completed placement and CTS and was stopped by the kernel for memory (10.3 GB) at 80% of the first detailed-routing iteration, with 6,878 violations and rising (`syn/README.rst` section 6.5). |
 | Layout of `cmx_post` | Not routed after three runs. The first two failed hold after CTS by up to 567 ps with port delays from the ideal clock edge. The third, with port delays from a register of the unit, repaired hold and routed globally, and its detailed routing was stopped twice by the kernel for memory at 11.9 GB and 13.6 GB. |
-| Layout of `cmx_pe_array` | Not routed after four runs. The first two failed hold after CTS (by up to 1,219.7 ps, then 487.6 ps at the PE `flush` pins). The third repaired hold in CTS with 350 buffers and routed globally, and the fourth resumed its detailed routing, which had 3,395 violations after the first iteration and 2,631 at 20% of the second when the kernel stopped it for memory at 15.6 GB (`syn/README.rst` section 6.5). |
+| Layout of `cmx_pe_array` | Not routed after four runs. The first two failed hold after CTS (by up to 1,219.7 ps, then 487.6 ps at the PE `flush` pins). The third repaired hold in CTS with 350 buffers and routed globally, and the fourth resumed its detailed routing, which had 3,395 violations after the first iteration and 2,631 at 20% of the second when the kernel stopped it for memory (peak 15.6 GB) (`syn/README.rst` section 6.5). |
 | Stand-alone layout of `cmx_post_lane` | Stopped in detailed routing to leave memory for `cmx_pe_array`. The module passed as the hardened block of `cmx_post`. |
 | Layout of DIM 32 and of `cmx_top` | Not laid out. `cmx_top` is about 327,000 cells at DIM 8, past what the flow routes here, so layout runs unit by unit, and the reset synchronizer and the glue of `cmx_top` are in no unit run. The slack of the distributed control after buffering is known from synthesis only. |
 | Hold across unit boundaries | Each unit layout credits its neighbours with the 125 ps minimum port delay, so a path from a flop of one unit to a flop of the next is not checked for hold by either run. Two single-flop units that passed their own checks had +21.4 ps when joined and -1.6 ps with 23 ps of clock skew (design review finding 16). `cmx_feed` drives the flag registers of PE (0, 0) this way. It needs a layout of `cmx_top` with propagated clocks or budgets that add up across a boundary (`syn/README.rst` section 3). |
