@@ -165,17 +165,17 @@ cover points of the test plan sit in `dv/tb/tb_coverage.sv`. The report names
 every unhit point and fails on an unhit bin or on lines or branches below
 90%.
 
-`make formal` proves, at small sizes and for the writer and drain properties
-only up to a stated depth, that `cmx_fifo` and `cmx_rd_mux` lose,
-duplicate and reorder nothing, that the sequencer retires every accepted
-command once with one status entry and presents no request after
-`ABORT_DONE`, that `ABORT_DONE` follows an abort within a bound, that each
-saturating counter stops at its maximum, that the writer writes only the
-valid rows and bytes of clean tiles at their own addresses, and that the
-drain credit never lets a capture overwrite a shadow being drained, and
-that no wavefront reaches the array before the PEs have taken a flush. Each
-property is also a concurrent assertion, in `dv/bind` or, for the flush gap,
-at the end of `cmx_feed`, which every simulation build compiles.
+`make formal` runs the proofs at small sizes, those of the writer and the
+drain only up to a stated depth. They show that `cmx_fifo` and `cmx_rd_mux`
+lose, duplicate and reorder nothing, and that the sequencer retires every
+accepted command once with one status entry, presents no request after
+`ABORT_DONE` and reaches `ABORT_DONE` within a bound after an abort. Each
+saturating counter stops at its maximum. The writer writes only the valid
+rows and bytes of clean tiles at their own addresses, the drain credit
+never lets a capture overwrite a shadow being drained, and no wavefront
+reaches the array before the PEs have taken a flush. Each property is also
+a concurrent assertion, in `dv/bind` or, for the flush gap, at the end of
+`cmx_feed`, which every simulation build compiles.
 
 The mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, one line
 each, drawn across the units. `make mutants` applies each to a copy and runs
