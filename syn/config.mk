@@ -92,6 +92,10 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # and without it the PE clock pins arrive about 500 ps after those
 # registers, which fails hold on flush.
 #
+# Hold repair of cmx_post keeps 50 ps of margin, because detailed routing
+# took up to 29 ps of BC hold slack at the lane inputs after a repair to
+# zero.
+#
 # The parent is read without the RTL of its block, so slang elaborates the
 # instances against the liberty cell of the block. The cell has no Cfg
 # parameter, and the override is let through as a warning. With the RTL
@@ -101,12 +105,16 @@ ifeq ($(CMX_BLOCK),)
 CMX_BLOCKS_cmx_pe_array = cmx_pe
 CMX_BLOCKS_cmx_post     = cmx_post_lane
 CMX_CTS_ARGS_cmx_post   = -no_insertion_delay
+CMX_HOLD_MARGIN_cmx_post = 50
 ifneq ($(CMX_BLOCKS_$(CMX_TOP)),)
 export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
 export VERILOG_FILES     = $(filter-out $(addprefix %/,$(addsuffix .sv,$(BLOCKS))),$(CMX_SOURCES))
 export SYNTH_SLANG_ARGS  = -Wno-undefined-param-override
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export CTS_ARGS          = -sink_clustering_enable -repair_clock_nets $(CMX_CTS_ARGS_$(CMX_TOP))
+ifneq ($(CMX_HOLD_MARGIN_$(CMX_TOP)),)
+export HOLD_SLACK_MARGIN = $(CMX_HOLD_MARGIN_$(CMX_TOP))
+endif
 export GDS_ALLOW_EMPTY  := $(if $(GDS_ALLOW_EMPTY),$(GDS_ALLOW_EMPTY)|)$(strip $(BLOCKS))
 endif
 else
