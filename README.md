@@ -94,11 +94,10 @@ of three units did not pass, and the unit boundaries are not timed
 together (Known issues).
 
 The figures below were measured with the make target named in each row. The
-CI figures come from one `.ci/run` on a clean clone of revision be0867f with
-an empty HOME and `CI_JOBS=3`, on an eight-core machine that was building
-the gate-level model and routing a layout beside it. It passed in 32
-minutes (93 CPU minutes). The RTL of that revision is the RTL of this
-release. The one later test, `spec_head_wrap`, passed when run alone.
+CI figures come from one `.ci/run` on a clean clone of revision bd6f346 with
+an empty HOME and `CI_JOBS=3`, on an eight-core machine that was routing a
+layout beside it. It passed in 34 minutes (103 CPU minutes). The commits
+after it change documents only.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -107,7 +106,7 @@ release. The one later test, `spec_head_wrap`, passed when run alone.
 | Malformed descriptor, empty ring, doorbell to status | at most 16 cycles | 16 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Malformed descriptor behind a running command | at most 16 cycles | at most 3 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Abort to `ABORT_DONE` under traffic | at most 300 cycles | at most 14 cycles | `make test` (`abort_sweep`) |
-| Top-level, unit and model tests | all pass | 136 passed, 0 failed | `make test` |
+| Top-level, unit and model tests | all pass | 137 passed, 0 failed | `make test` |
 | Line coverage of the RTL (Verilator line points) | at least 90% | 442 of 445, 99.3% | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 477 of 478, 99.8% | `make coverage` |
 | Functional cover points of the test plan | every bin | 168 of 168 bins | `make coverage` |
@@ -119,8 +118,9 @@ release. The one later test, `spec_head_wrap`, passed when run alone.
 | DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision ebf46d9) |
 | DIM 8 unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | passed for 11 of the 14 units (`cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq`, `cmx_desc_check`, `cmx_stage_b`, `cmx_feed`, `cmx_pe`, `cmx_post_lane`, `cmx_writer`) and both hardened blocks. `cmx_post` routed with no DRC violation and fails hold at BC by 28.7 ps. `cmx_stage_a` and `cmx_pe_array` did not finish detailed routing (Known issues). | `make pnr` (revisions in `syn/README.rst`) |
 
-`make test-util` ran the two utilization tests alone on the same clone
-after CI and gave 99.70% and 79.27% (2 passed, 0 failed). `syn/README.rst`
+`make test-util` ran the two utilization tests alone on a clean clone of
+revision be0867f, which has the same RTL and testbench for them, and gave
+99.70% and 79.27% (2 passed, 0 failed). `syn/README.rst`
 gives the synthesis, layout and gate-level figures in full, and the formal
 proofs are listed in section 11 of `doc/microarchitecture.rst`.
 
@@ -205,4 +205,4 @@ waived with the reason given in the table.
 | Random ranges | The random generators draw GEMM sizes up to 3 x DIM and K up to 200, and CONV dilation up to 2. Long K, large M and N, wide kernels with dilation, random read faults, aborts in the drain and random resets are reached by the `sweep_*` tests, and in-place GEMM and regions at the scratchpad end by directed tests only. A sweep of 1,744 further seeds of the random tests ran at DIM 8 only, on the revision that added the `sweep_*` tests, and found no failure. |
 | Checker declarations | Tests that abort or reset declare the commands that must complete, so their checker counts are lower bounds |
 | Mutant rows 8 and 24 | Waived as equivalent without a proof (reasons in `dv/mutants.tsv`). Row 4 keeps its fault on a line whose signal name changed after the draw. |
-| CI time | `.ci/run` took 32 minutes with `CI_JOBS=3` on an eight-core machine that was building the gate-level model and routing a layout beside it (93 CPU minutes), against an aim of half an hour. It was not timed on a two-core machine. |
+| CI time | `.ci/run` took 34 minutes with `CI_JOBS=3` (103 CPU minutes) on an eight-core machine that was routing a layout beside it, against an aim of half an hour. It was not timed on a two-core machine. |
