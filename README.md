@@ -90,7 +90,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 This is release 1.0 (`CHANGELOG.rst`). The block was built, simulated and
 synthesized at DIM 32 and DIM 8, its DIM 8 netlist passed the gate-level
 test and the X check, and it was laid out unit by unit at DIM 8. The layouts
-of three units did not pass, and the unit boundaries are not timed
+of two units did not complete, and the unit boundaries are not timed
 together (Known issues).
 
 The figures below were measured with the make target named in each row. The
@@ -116,7 +116,7 @@ after it change documents only.
 | DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,070,413 cells, 389,829 um2, worst slack +556.6 ps | `make synth` (revision ebf46d9) |
 | DIM 8 netlist in the top-level test `gls_gemm` | pass | pass, 3 commands retired in 409 cycles, as in the RTL | `make gls` (netlist of revision ebf46d9) |
 | DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision ebf46d9) |
-| DIM 8 unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | passed for 11 of the 14 units (`cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq`, `cmx_desc_check`, `cmx_stage_b`, `cmx_feed`, `cmx_pe`, `cmx_post_lane`, `cmx_writer`) and both hardened blocks. `cmx_post` routed with no DRC violation and fails hold at BC by 28.7 ps. `cmx_stage_a` and `cmx_pe_array` did not finish detailed routing (Known issues). | `make pnr` (revisions in `syn/README.rst`) |
+| DIM 8 unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | passed for 12 of the 14 units (`cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq`, `cmx_desc_check`, `cmx_stage_b`, `cmx_feed`, `cmx_pe`, `cmx_post` with its lane blocks, `cmx_post_lane`, `cmx_writer`) and both hardened blocks. `cmx_stage_a` and `cmx_pe_array` did not finish detailed routing (Known issues). | `make pnr` (revisions in `syn/README.rst`) |
 
 `make test-util` ran the two utilization tests alone on a clean clone of
 revision be0867f, which has the same RTL and testbench for them, and gave
@@ -189,7 +189,6 @@ waived with the reason given in the table.
 | Item | Reason |
 | --- | --- |
 | Layout of `cmx_stage_a` | Not routed after two runs. The second completed placement and CTS and was stopped by the kernel for memory (10.3 GB) at 80% of the first detailed-routing iteration, with 6,878 violations and rising (`syn/README.rst` section 6.5). |
-| Layout of `cmx_post` | Fails hold at BC by 28.7 ps after four runs. The first two failed hold after CTS by up to 567 ps with port delays from the ideal clock edge. The third, with port delays from a register of the unit, repaired hold and routed globally, and the fourth completed its detailed routing: every net routed, no DRC violation, setup met, hold +8.0 ps at WC and -28.7 ps at BC on ten lane input pins (`syn/README.rst` section 6.5). The repair now keeps 50 ps of hold margin. |
 | Layout of `cmx_pe_array` | Not routed after four runs. The first two failed hold after CTS (by up to 1,219.7 ps, then 487.6 ps at the PE `flush` pins). The third repaired hold in CTS with 350 buffers and routed globally, and the fourth resumed its detailed routing, which had 3,395 violations after the first iteration and 2,631 at 20% of the second when the kernel stopped it for memory (peak 15.6 GB) (`syn/README.rst` section 6.5). |
 | Layout of DIM 32 and of `cmx_top` | Not laid out. `cmx_top` is about 327,000 cells at DIM 8, past what the flow routes here, so layout runs unit by unit, and the reset synchronizer and the glue of `cmx_top` are in no unit run. The slack of the distributed control after buffering is known from synthesis only. |
 | Hold across unit boundaries | Each unit layout credits its neighbours with the 125 ps minimum port delay, so a path from a flop of one unit to a flop of the next is not checked for hold by either run. Two single-flop units that passed their own checks had +21.4 ps when joined and -1.6 ps with 23 ps of clock skew (design review finding 16). `cmx_feed` drives the flag registers of PE (0, 0) this way. It needs a layout of `cmx_top` with propagated clocks or budgets that add up across a boundary (`syn/README.rst` section 3). |
