@@ -189,7 +189,7 @@ waived with the reason given in the table.
 | Item | Reason |
 | --- | --- |
 | Layout of `cmx_stage_a` | Not routed after two runs. The second completed placement and CTS and was stopped by the kernel for memory (10.3 GB) at 80% of the first detailed-routing iteration, with 6,878 violations and rising (`syn/README.rst` section 6.5). |
-| Layout of `cmx_pe_array` | Not routed after four runs. The first two failed hold after CTS (by up to 1,219.7 ps, then 487.6 ps at the PE `flush` pins). The third repaired hold in CTS with 350 buffers and routed globally, and the fourth resumed its detailed routing, which had 3,395 violations after the first iteration and 2,631 at 20% of the second when the kernel stopped it for memory (peak 15.6 GB) (`syn/README.rst` section 6.5). |
+| Layout of `cmx_pe_array` | Not routed after five runs. The first two failed hold after CTS (by up to 1,219.7 ps, then 487.6 ps at the PE `flush` pins). The third repaired hold in CTS with 350 buffers and routed globally. The fourth and fifth resumed its detailed routing, and the best, the fifth, reached 82 violations after three iterations before the router grew to 24.3 GB in the fourth and the kernel stopped it for memory (`syn/README.rst` section 6.5). |
 | Layout of DIM 32 and of `cmx_top` | Not laid out. `cmx_top` is about 327,000 cells at DIM 8, past what the flow routes here, so layout runs unit by unit, and the reset synchronizer and the glue of `cmx_top` are in no unit run. The slack of the distributed control after buffering is known from synthesis only. |
 | Hold across unit boundaries | Each unit layout credits its neighbours with the 125 ps minimum port delay, so a path from a flop of one unit to a flop of the next is not checked for hold by either run. Two single-flop units that passed their own checks had +21.4 ps when joined and -1.6 ps with 23 ps of clock skew (design review finding 16). `cmx_feed` drives the flag registers of PE (0, 0) this way. It needs a layout of `cmx_top` with propagated clocks or budgets that add up across a boundary (`syn/README.rst` section 3). |
 | Layouts and port delays | The unit layouts of revisions b0080e7, 50b68ac and dc6356f took the port delays of the SDC from the ideal clock edge. Later layouts take them from the clock at a register of the unit, which models neighbouring units on the same balanced clock tree (`syn/README.rst` section 3). |
