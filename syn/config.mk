@@ -122,6 +122,22 @@ export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
+# The PE blocks of the array are placed as a grid at a fixed pitch, with
+# every block pin on the side of the neighbour it connects to. The pitch in
+# cmx_pe_array_grid.tcl is the block size plus the channels, so the two die
+# sizes below and the grid file change together.
+ifeq ($(CMX_TOP)/$(CMX_BLOCK),cmx_pe_array/)
+export DIE_AREA            = 0 0 311.04 345.6
+export CORE_AREA           = 2.16 2.16 308.88 343.44
+export MACRO_PLACEMENT_TCL = $(CMX_ROOT)/syn/cmx_pe_array_grid.tcl
+export IO_CONSTRAINTS      = $(CMX_ROOT)/syn/cmx_pe_array_pins.tcl
+endif
+ifeq ($(CMX_TOP)/$(CMX_BLOCK),cmx_pe_array/cmx_pe)
+export DIE_AREA            = 0 0 32.4 32.4
+export CORE_AREA           = 1.08 1.08 31.32 31.32
+export IO_CONSTRAINTS      = $(CMX_ROOT)/syn/cmx_pe/pins.tcl
+endif
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
@@ -139,7 +155,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(cmx_cell_libs) $(call cmx_block_lib
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION  = 45
+export CORE_UTILIZATION  = $(if $(DIE_AREA),,45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
