@@ -268,6 +268,7 @@ package cmx_vec_pkg;
   typedef struct packed {
     cmx_vec_slice_ctl_t     ctl;
     logic                   nan_row;
+    logic                   empty_row;  // SOFTMAX row without weight
     logic [VecLanes-1:0]    valid;  // element inside elems
     cmx_vf_t [VecLanes-1:0] value;
   } cmx_vec_oslice_t;
@@ -278,6 +279,21 @@ package cmx_vec_pkg;
     logic empty;       // written as zeros with no weight
     logic cmd_last;
   } cmx_vec_done_t;
+
+  // ==========================================================================
+  // Output path timing
+  // ==========================================================================
+  // Cycle at which each operand of an output lane is presented, counted from
+  // the lane input register
+  localparam int unsigned OutOffsetStage = FpMulLatency;
+  localparam int unsigned OutExpStage = OutOffsetStage + FpAddLatency;
+  localparam int unsigned OutFactorStage = OutExpStage + FpExp2Latency;
+  localparam int unsigned OutGammaStage = OutFactorStage + FpMulLatency;
+  localparam int unsigned OutBetaStage = OutGammaStage + FpMulLatency;
+  localparam int unsigned OutLaneLatency = OutBetaStage + FpAddLatency + 1;
+
+  // Parameter word read to its registered output
+  localparam int unsigned VecParamReadLatency = 2;
 
   // ==========================================================================
   // Helpers
