@@ -161,14 +161,18 @@ package cmx_vec_pkg;
   localparam cmx_vf_t VfInf = '{sign: 1'b0, exp: '1, man: '0};
   localparam cmx_vf_t VfNan = '{sign: 1'b0, exp: '1, man: 23'h40_0000};
 
-  // Pipeline latencies of the arithmetic units, input register to output
+  // Pipeline latencies of the arithmetic units in cycles. Every unit takes
+  // its inputs into logic unregistered and ends in a register.
   localparam int unsigned FpAddLatency = 4;
   localparam int unsigned FpMulLatency = 3;
-  localparam int unsigned FpExp2Latency = 6;
-  localparam int unsigned FpRecipLatency = 8;
-  localparam int unsigned FpRsqrtLatency = 10;
+  localparam int unsigned FpExp2Latency = 10;
+  localparam int unsigned FpRecipLatency = 10;
+  localparam int unsigned FpRsqrtLatency = 14;
   localparam int unsigned FpDecodeLatency = 1;
   localparam int unsigned FpEncodeLatency = 2;
+  localparam int unsigned FpCeilLatency = 1;
+  localparam int unsigned FpToFixedLatency = 2;
+  localparam int unsigned FpFromFixedLatency = 3;
 
   // ==========================================================================
   // Statistics accumulators
