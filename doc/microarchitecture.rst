@@ -156,16 +156,59 @@ gets one back for each ``slot_free`` pulse.
 ``cmx_stage_a`` pairs each response with the oldest open read entry. Each
 staging tracker holds ``rd_outstanding + 1`` entries, because the mux stops
 counting a read one cycle before its response reaches the stage. The
-response data is masked to the entry width (bytes at or past the width are
-zero), replaced by zeros if its error bit is set (which poisons the chunk),
-and passed through ``cmx_screen``. The row is then written into its slot.
-A zero entry marks its row as written with zeros. A slot is ready when all
-DIM rows are written. The head slot presents its columns 0 to width-1 in
-order on the ``col_*`` stream. ``col_data[i]`` is byte k of row i.
-``col_first`` marks column 0 of a first chunk, ``col_last`` the last column
-of a last chunk, and ``col_poison`` is set on every column of a poisoned
-chunk. After its last column is taken the slot is free and ``slot_free``
-pulses once.
+response is registered, masked to the entry width (bytes at or past the
+width are zero), replaced by zeros if its error bit is set (which poisons
+the chunk), and passed through ``cmx_screen`` on its way into the transpose
+buffer.
+
+5.1 Transpose buffer
+--------------------
+
+The transpose buffer holds ``a_slots`` slots (three), each with the DIM rows
+of one chunk. Every row is a 32-byte shift register with a zero flag. A
+screened response is written into the row of its entry with byte k in
+byte k, so the write needs no byte select. A zero entry sets the zero flag
+of its row and leaves the bytes as they are, and a response clears the
+flag. A row counts as written after either, and a slot is ready when all
+DIM rows are written.
+
+The head slot presents its columns 0 to width-1 in order on the ``col_*``
+stream, always from byte 0 of its rows. ``col_data[i]`` is byte 0 of row i,
+or zero while the zero flag of row i is set. Each column taken shifts every
+row of the head slot one byte toward byte 0, so column k is in byte 0 after
+k shifts. The top byte keeps its value on a shift, and the copies it leaves
+behind are never read, because a chunk has at most 32 columns. ``col_first``
+marks column 0 of a first chunk, ``col_last`` the last column of a last
+chunk, and ``col_poison`` is set on every column of a poisoned chunk. After
+its last column is taken the slot is free, ``slot_free`` pulses once, and
+the next slot in the order 0, 1, 2 becomes the head.
+
+A slot is written only while it fills and shifted only while it is the
+head with every row written, so no row is written and shifted in the same
+cycle. The next values of the buffer registers are listed in the following
+table.
+
+.. list-table:: Transpose buffer registers
+   :header-rows: 1
+
+   * - Register
+     - Count
+     - Next value
+   * - Row byte k, k below 31
+     - ``a_slots`` x DIM x 31
+     - Hold, response byte k, or row byte k + 1 on a shift
+   * - Row byte 31
+     - ``a_slots`` x DIM
+     - Hold, or response byte 31
+   * - Zero flag
+     - ``a_slots`` x DIM
+     - Hold, set by a zero entry, or cleared by a response
+
+Every bit of ``col_data`` is thus an ``a_slots``:1 select of byte 0 of one
+row, gated by the zero flag of that row, at every DIM. The row bytes
+and zero flags have no reset, because a row is read only after it has been
+written. A flush clears the written bits, the poison flags, the head and
+the column count.
 
 6 Operand B and parameters
 ==========================

@@ -158,18 +158,20 @@ module cmx_stage_a #(
   // --------------------------------------------------------------------------
   // Transpose slots
   // --------------------------------------------------------------------------
-  beat_t                                    slot_row      [Slots][Dim];
-  logic  [      Slots-1:0][        Dim-1:0] row_written;
-  logic  [      Slots-1:0]                  slot_poison;
-  logic  [      Slots-1:0]                  slot_first;
-  logic  [      Slots-1:0]                  slot_last;
-  logic  [      Slots-1:0][ColIdxWidth-1:0] slot_last_col;
-  logic  [      Slots-1:0][        Dim-1:0] zero_we;
-  logic  [      Slots-1:0][        Dim-1:0] beat_we;
-  logic  [ ASlotWidth-1:0]                  head;
-  logic  [ColIdxWidth-1:0]                  col;
-  logic                                     col_take;
-  logic                                     head_done;
+  logic [      Slots-1:0][        Dim-1:0]      row_written;
+  logic [      Slots-1:0][        Dim-1:0]      row_zero;
+  logic [      Slots-1:0][        Dim-1:0][7:0] row_out;
+  logic [      Slots-1:0]                       slot_poison;
+  logic [      Slots-1:0]                       slot_first;
+  logic [      Slots-1:0]                       slot_last;
+  logic [      Slots-1:0][ColIdxWidth-1:0]      slot_last_col;
+  logic [      Slots-1:0]                       slot_shift;
+  logic [      Slots-1:0][        Dim-1:0]      zero_we;
+  logic [      Slots-1:0][        Dim-1:0]      beat_we;
+  logic [ ASlotWidth-1:0]                       head;
+  logic [ColIdxWidth-1:0]                       col;
+  logic                                         col_take;
+  logic                                         head_done;
 
   always_comb begin
     zero_we = '0;
@@ -181,15 +183,36 @@ module cmx_stage_a #(
         beat_we[s][r] = beat_valid && (beat_entry.slot == ASlotWidth'(s))
                         && (beat_entry.row == RowIdxWidth'(r));
       end
+      slot_shift[s] = col_take && (head == ASlotWidth'(s));
     end
   end
 
-  // Row storage
+  // Row shift registers
+  // A response lands in its row with byte k in byte k. Each column taken from
+  // the head slot moves its rows one byte toward byte 0, where the column is
+  // read, so byte 0 holds column col. The top byte keeps its value on a shift,
+  // and the copies it leaves behind lie past the last column taken.
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    for (genvar r = 0; r < Dim; r++) begin : g_row
+      beat_t row_bytes;
+
+      always_ff @(posedge clk) begin
+        if (beat_we[s][r]) row_bytes <= beat_screened;
+        else if (slot_shift[s]) row_bytes <= {row_bytes[BeatBytes-1], row_bytes[BeatBytes-1:1]};
+      end
+
+      assign row_out[s][r] = row_bytes[0];
+    end
+  end
+
+  // Zero rows
+  // A zero entry only sets the flag of its row, which masks the row on the
+  // column output. The row bytes are left as they were.
   always_ff @(posedge clk) begin
     for (int s = 0; s < Slots; s++) begin
       for (int r = 0; r < Dim; r++) begin
-        if (zero_we[s][r]) slot_row[s][r] <= '0;
-        else if (beat_we[s][r]) slot_row[s][r] <= beat_screened;
+        if (zero_we[s][r]) row_zero[s][r] <= 1'b1;
+        else if (beat_we[s][r]) row_zero[s][r] <= 1'b0;
       end
     end
   end
@@ -243,7 +266,7 @@ module cmx_stage_a #(
   assign col_poison = slot_poison[head];
 
   always_comb begin
-    for (int r = 0; r < Dim; r++) col_data[r] = slot_row[head][r][col];
+    for (int r = 0; r < Dim; r++) col_data[r] = row_zero[head][r] ? 8'h00 : row_out[head][r];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -320,6 +343,12 @@ module cmx_stage_a #(
 
   assert property (@(posedge clk) disable iff (!rst_n) head_done |-> &row_written[head])
   else $error("cmx_stage_a: slot freed before it was full");
+
+  for (genvar s = 0; s < Slots; s++) begin : g_shift_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     slot_shift[s] |-> &row_written[s] && (zero_we[s] | beat_we[s]) == '0)
+    else $error("cmx_stage_a: slot %0d written while it shifts", s);
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    col_valid && !col_ready && !flush |=> col_valid && $stable(
