@@ -15,9 +15,8 @@ __extension__ typedef unsigned __int128 u128;
 /* ==========================================================================
  * Constants
  * ========================================================================== */
-#define SPAD_BEATS      65536
-#define BEAT_BYTES      32
-#define SPAD_BYTES      (SPAD_BEATS * BEAT_BYTES)
+#define SPAD_BEATS      SPAD_IMAGE_BEATS
+#define BEAT_BYTES      SPAD_IMAGE_BEAT_BYTES
 #define RING_SLOTS      64
 #define PARAM_BYTES     8
 
@@ -95,10 +94,9 @@ typedef struct {
   uint8_t *byte_state;
 } slot_record_t;
 
-static uint8_t       dut_image[SPAD_BYTES];
-static uint8_t       golden_image[SPAD_BYTES];
-static uint8_t       bad_beats[SPAD_BEATS];
-static int           model_dim = 32;
+static uint8_t *const dut_image    = cmx_spad_dut;
+static uint8_t *const golden_image = cmx_spad_golden;
+static uint8_t *const bad_beats    = cmx_spad_bad;
 static slot_record_t slot_records[RING_SLOTS];
 static FILE         *trace_file;
 
@@ -298,25 +296,8 @@ int cmx_ref_post(long long acc, int nan, int bias, int scale, int shift, int in_
 }
 
 /* ==========================================================================
- * Scratchpad images
+ * Slot records
  * ========================================================================== */
-static void beat_to_words(const uint8_t *bytes, svBitVecVal *words)
-{
-  int w;
-
-  for (w = 0; w < 8; w++)
-    words[w] = (svBitVecVal)bytes[4 * w] | ((svBitVecVal)bytes[4 * w + 1] << 8) |
-               ((svBitVecVal)bytes[4 * w + 2] << 16) | ((svBitVecVal)bytes[4 * w + 3] << 24);
-}
-
-static void words_to_beat(const svBitVecVal *words, uint8_t *bytes)
-{
-  int y;
-
-  for (y = 0; y < BEAT_BYTES; y++)
-    bytes[y] = (uint8_t)(words[y / 4] >> (8 * (y % 4)));
-}
-
 static void slot_record_clear(slot_record_t *record)
 {
   free(record->byte_state);
@@ -326,61 +307,12 @@ static void slot_record_clear(slot_record_t *record)
   record->hi = 0;
 }
 
-void cmx_spad_reset(int dim)
+void cmx_model_spad_reset(void)
 {
   int slot;
 
-  if (dim != 8 && dim != 16 && dim != 32)
-    note("cmx_model: DIM %d is not 8, 16 or 32\n", dim);
-  model_dim = dim;
-  memset(dut_image, 0, sizeof dut_image);
-  memset(golden_image, 0, sizeof golden_image);
-  memset(bad_beats, 0, sizeof bad_beats);
   for (slot = 0; slot < RING_SLOTS; slot++)
     slot_record_clear(&slot_records[slot]);
-}
-
-void cmx_spad_poke(int beat, const svBitVecVal *data)
-{
-  beat &= SPAD_BEATS - 1;
-  words_to_beat(data, &dut_image[beat * BEAT_BYTES]);
-  words_to_beat(data, &golden_image[beat * BEAT_BYTES]);
-}
-
-void cmx_spad_peek(int beat, svBitVecVal *data)
-{
-  beat &= SPAD_BEATS - 1;
-  beat_to_words(&dut_image[beat * BEAT_BYTES], data);
-}
-
-void cmx_spad_peek_golden(int beat, svBitVecVal *data)
-{
-  beat &= SPAD_BEATS - 1;
-  beat_to_words(&golden_image[beat * BEAT_BYTES], data);
-}
-
-void cmx_spad_read(int beat, svBitVecVal *data, svBit *err)
-{
-  beat &= SPAD_BEATS - 1;
-  beat_to_words(&dut_image[beat * BEAT_BYTES], data);
-  *err = bad_beats[beat] ? 1 : 0;
-}
-
-void cmx_spad_write(int beat, const svBitVecVal *data, const svBitVecVal *strb)
-{
-  uint8_t bytes[BEAT_BYTES];
-  int     y;
-
-  beat &= SPAD_BEATS - 1;
-  words_to_beat(data, bytes);
-  for (y = 0; y < BEAT_BYTES; y++)
-    if ((strb[0] >> y) & 1u)
-      dut_image[beat * BEAT_BYTES + y] = bytes[y];
-}
-
-void cmx_spad_set_bad(int beat, int bad)
-{
-  bad_beats[beat & (SPAD_BEATS - 1)] = bad ? 1 : 0;
 }
 
 /* ==========================================================================
@@ -663,7 +595,7 @@ static void trace_exec_begin(int slot, const desc_t *desc, const regions_t *regi
 
   if (!trace_file)
     return;
-  fprintf(trace_file, "exec %d %d\n", slot, model_dim);
+  fprintf(trace_file, "exec %d %d\n", slot, cmx_spad_dim());
   fprintf(trace_file, "desc");
   for (i = 0; i < 8; i++)
     fprintf(trace_file, " %08x", desc->word[i]);
@@ -1079,7 +1011,7 @@ int cmx_model_exec(int ring_base, int slot, svBitVecVal *entry)
   if (bad_beats[desc_beat]) {
     code = ST_DESC_READ_ERROR;
   } else {
-    code = desc_validate(&desc, base, model_dim, &regions);
+    code = desc_validate(&desc, base, cmx_spad_dim(), &regions);
   }
   if (code != ST_OK) {
     trace_exec_begin(slot, &desc, NULL);
@@ -1094,7 +1026,7 @@ int cmx_model_exec(int ring_base, int slot, svBitVecVal *entry)
   record->hi = (int)regions.c.hi;
   record->byte_state = (uint8_t *)calloc((regions.c.hi - regions.c.lo) * BEAT_BYTES, 1);
   trace_exec_begin(slot, &desc, &regions);
-  if (!record->byte_state || !execute(&desc, &regions, model_dim, record, &counts)) {
+  if (!record->byte_state || !execute(&desc, &regions, cmx_spad_dim(), record, &counts)) {
     code = -1;
     memset(&counts, 0, sizeof counts);
     trace_exec_end(code);

@@ -1,23 +1,15 @@
 /* ==========================================================================
- * cmx_model.h : Coot-MXE reference model and scratchpad DPI-C API
+ * cmx_model.h : Coot-MXE reference model DPI-C API
  * ========================================================================== */
 #ifndef CMX_MODEL_H
 #define CMX_MODEL_H
 
+#include "cmx_spad.h"
 #include "svdpi.h"
 
 #ifdef __cplusplus
 extern "C" {
 #endif
-
-/* ---- Scratchpad images ---------------------------------------------------- */
-void cmx_spad_reset(int dim);
-void cmx_spad_poke(int beat, const svBitVecVal *data);
-void cmx_spad_peek(int beat, svBitVecVal *data);
-void cmx_spad_peek_golden(int beat, svBitVecVal *data);
-void cmx_spad_read(int beat, svBitVecVal *data, svBit *err);
-void cmx_spad_write(int beat, const svBitVecVal *data, const svBitVecVal *strb);
-void cmx_spad_set_bad(int beat, int bad);
 
 /* ---- Reference model ------------------------------------------------------ */
 int  cmx_model_exec(int ring_base, int slot, svBitVecVal *entry);
