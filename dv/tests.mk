@@ -97,6 +97,10 @@ KNOWN_FAIL ?= tb/model/vec_exp2 tb/model/vec_wide
 
 UNIT_TESTS := tb_cmx_pe_drain tb_cmx_pe_array tb_cmx_post_lane tb_cmx_ram_fifo tb_cmx_csr_table
 
+# Output path of the vector unit, also out of the coverage figures until the
+# vector unit is measured
+OUT_UNIT_TESTS := tb_cmx_vec_writer
+
 # ----------------------------------------------------------------------------
 # Result files
 # ----------------------------------------------------------------------------
@@ -104,6 +108,7 @@ RES_DIM8  := $(addprefix $(BUILD)/dim8/results/,$(addsuffix .res,$(TESTS_DIM8)))
 RES_DIM32 := $(addprefix $(BUILD)/dim32/results/,$(addsuffix .res,$(TESTS_DIM32)))
 RES_UTIL  := $(addprefix $(BUILD)/dim32/results/,$(addsuffix .res,$(TESTS_UTIL)))
 RES_UNIT  := $(addprefix $(BUILD)/tb/unit/,$(addsuffix .res,$(UNIT_TESTS))) \
+             $(addprefix $(BUILD)/tb/unit/,$(addsuffix .res,$(OUT_UNIT_TESTS))) \
              $(BUILD)/tb/model/selftest.res \
              $(addprefix $(BUILD)/tb/model/vec_,$(addsuffix .res,units exp2 commands wide))
 
@@ -210,6 +215,18 @@ $(BUILD)/tb/unit/%/Vtb: dv/unit/%.sv $(UNIT_INC) $(RTL_SRC) $(BIND_SRC) $(MODEL)
 	@$(VERILATOR) $(TB_VFLAGS) $(UNGROUPED_VFLAGS) -Idv/unit --top-module $* --Mdir $(@D)/obj \
 	  -o $(CURDIR)/$@ \
 	  $(RTL_SRC) $(BIND_SRC) dv/unit/$*.sv $(MODEL) > $(@D)/build.log 2>&1 || \
+	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
+
+# The writer bench builds from the writer, its FIFO and the encoder alone.
+OUT_WRITER_SRC := rtl/cmx_pkg.sv rtl/cmx_vec_pkg.sv rtl/cmx_fifo.sv rtl/cmx_fp_encode.sv \
+                  rtl/cmx_vec_writer.sv
+
+$(BUILD)/tb/unit/tb_cmx_vec_writer/Vtb: dv/unit/tb_cmx_vec_writer.sv $(OUT_WRITER_SRC) dv/coverage.vlt
+	@mkdir -p $(@D)
+	@echo "build tb_cmx_vec_writer"
+	@$(VERILATOR) $(TB_VFLAGS) --top-module tb_cmx_vec_writer --Mdir $(@D)/obj \
+	  -o $(CURDIR)/$@ \
+	  $(OUT_WRITER_SRC) dv/unit/tb_cmx_vec_writer.sv > $(@D)/build.log 2>&1 || \
 	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 
 $(BUILD)/tb/unit/%.res: $(BUILD)/tb/unit/%/Vtb tb-force
