@@ -1564,7 +1564,7 @@ int cmx_vec_model_exec(int ring_base, int slot, svBitVecVal *entry)
   fill_entry(record->entry, code, &counts);
   for (w = 0; w < 4; w++)
     entry[w] = record->entry[w];
-  return 0;
+  return code;
 }
 
 /* ==========================================================================

@@ -14,6 +14,8 @@ extern "C" {
 #endif
 
 /* ---- Reference model ------------------------------------------------------ */
+/* exec returns the status code of the entry it fills, or -1 for a command
+   too large for the model. */
 int  cmx_vec_model_exec(int ring_base, int slot, svBitVecVal *entry);
 int  cmx_vec_model_check_write(int slot, int beat, const svBitVecVal *strb);
 int  cmx_vec_model_check_complete(int slot);

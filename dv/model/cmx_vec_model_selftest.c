@@ -219,10 +219,12 @@ static cmd_t cmd_default(unsigned opcode, unsigned rows, unsigned len)
 static uint32_t run_words(const uint32_t *words, int slot, uint32_t *entry)
 {
   svBitVecVal out[4];
+  int         code;
   int         w;
 
   poke_words(RING + (unsigned)slot, words);
-  cmx_vec_model_exec((int)RING, slot, out);
+  code = cmx_vec_model_exec((int)RING, slot, out);
+  check("exec returns the code", code, out[0] & 0xFF);
   for (w = 0; w < 4; w++)
     entry[w] = out[w];
   return out[0] & 0xFF;
