@@ -97,6 +97,12 @@ KNOWN_FAIL ?= tb/model/vec_exp2 tb/model/vec_wide
 
 UNIT_TESTS := tb_cmx_pe_drain tb_cmx_pe_array tb_cmx_post_lane tb_cmx_ram_fifo tb_cmx_csr_table
 
+# Arithmetic units of the vector unit. They stay out of the coverage figures
+# until the vector unit is measured.
+FP_UNIT_TESTS := tb_cmx_fp_add tb_cmx_fp_mul tb_cmx_fp_exp2 tb_cmx_fp_recip tb_cmx_fp_rsqrt \
+                 tb_cmx_fp_decode tb_cmx_fp_encode tb_cmx_fp_ceil tb_cmx_fp_to_fixed \
+                 tb_cmx_fp_from_fixed
+
 # Output path of the vector unit, also out of the coverage figures until the
 # vector unit is measured
 OUT_UNIT_TESTS := tb_cmx_vec_writer
@@ -107,7 +113,7 @@ OUT_UNIT_TESTS := tb_cmx_vec_writer
 RES_DIM8  := $(addprefix $(BUILD)/dim8/results/,$(addsuffix .res,$(TESTS_DIM8)))
 RES_DIM32 := $(addprefix $(BUILD)/dim32/results/,$(addsuffix .res,$(TESTS_DIM32)))
 RES_UTIL  := $(addprefix $(BUILD)/dim32/results/,$(addsuffix .res,$(TESTS_UTIL)))
-RES_UNIT  := $(addprefix $(BUILD)/tb/unit/,$(addsuffix .res,$(UNIT_TESTS))) \
+RES_UNIT  := $(addprefix $(BUILD)/tb/unit/,$(addsuffix .res,$(UNIT_TESTS) $(FP_UNIT_TESTS))) \
              $(addprefix $(BUILD)/tb/unit/,$(addsuffix .res,$(OUT_UNIT_TESTS))) \
              $(BUILD)/tb/model/selftest.res \
              $(addprefix $(BUILD)/tb/model/vec_,$(addsuffix .res,units exp2 commands wide))
@@ -227,6 +233,28 @@ $(BUILD)/tb/unit/tb_cmx_vec_writer/Vtb: dv/unit/tb_cmx_vec_writer.sv $(OUT_WRITE
 	@$(VERILATOR) $(TB_VFLAGS) --top-module tb_cmx_vec_writer --Mdir $(@D)/obj \
 	  -o $(CURDIR)/$@ \
 	  $(OUT_WRITER_SRC) dv/unit/tb_cmx_vec_writer.sv > $(@D)/build.log 2>&1 || \
+	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
+
+# The arithmetic benches build from their own units and the C reference, and
+# without coverage, since the exhaustive sweeps run tens of millions of cycles.
+FP_UNIT_SRC := rtl/cmx_pkg.sv rtl/cmx_vec_pkg.sv rtl/cmx_fp_imul.sv rtl/cmx_fp_newton_round.sv \
+               rtl/cmx_fp_add.sv rtl/cmx_fp_mul.sv rtl/cmx_fp_exp2.sv rtl/cmx_fp_recip.sv \
+               rtl/cmx_fp_rsqrt.sv rtl/cmx_fp_decode.sv rtl/cmx_fp_encode.sv rtl/cmx_fp_ceil.sv \
+               rtl/cmx_fp_to_fixed.sv rtl/cmx_fp_from_fixed.sv
+FP_TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps \
+                --x-assign unique --x-initial unique \
+                -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Idv/unit \
+                -CFLAGS -O2 --build-jobs $(TB_JOBS) -j $(TB_JOBS)
+
+.PRECIOUS: $(BUILD)/tb/unit/tb_cmx_fp_%/Vtb
+
+$(BUILD)/tb/unit/tb_cmx_fp_%/Vtb: dv/unit/tb_cmx_fp_%.sv dv/unit/tb_cmx_fp.svh dv/unit/cmx_fp_ref.c \
+                                 $(FP_UNIT_SRC)
+	@mkdir -p $(@D)
+	@echo "build tb_cmx_fp_$*"
+	@$(VERILATOR) $(FP_TB_VFLAGS) --top-module tb_cmx_fp_$* --Mdir $(@D)/obj \
+	  -o $(CURDIR)/$@ \
+	  $(FP_UNIT_SRC) dv/unit/tb_cmx_fp_$*.sv dv/unit/cmx_fp_ref.c > $(@D)/build.log 2>&1 || \
 	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 
 $(BUILD)/tb/unit/%.res: $(BUILD)/tb/unit/%/Vtb tb-force

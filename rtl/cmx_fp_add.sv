@@ -133,8 +133,8 @@ module cmx_fp_add
   always_ff @(posedge clk) begin
     if (s2_sum[SumWidth-1]) begin
       s3_sig    <= s2_sum[SumWidth-1-:SigWidth];
-      s3_round  <= s2_sum[2];
-      s3_sticky <= |s2_sum[1:0];
+      s3_round  <= s2_sum[3];
+      s3_sticky <= |s2_sum[2:0];
       s3_exp    <= exp_calc_t'(s2_exp) + exp_calc_t'(1);
     end else begin
       s3_sig    <= left_shifted[ExtWidth-1-:SigWidth];

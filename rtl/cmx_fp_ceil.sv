@@ -20,7 +20,7 @@ module cmx_fp_ceil
   // ==========================================================================
   exp_calc_t                  unbiased;
   logic      [VfManWidth-1:0] fraction_mask;
-  logic      [VfManWidth-1:0] unit;
+  logic      [  SigWidth-1:0] unit;
   logic                       has_fraction;
   logic      [  SigWidth-1:0] truncated;
   logic      [    SigWidth:0] raised;
@@ -33,7 +33,7 @@ module cmx_fp_ceil
     unit          = '0;
     if (unbiased >= 0 && unbiased < exp_calc_t'(VfManWidth)) begin
       fraction_mask = VfManWidth'({VfManWidth{1'b1}} >> unbiased[4:0]);
-      unit          = fraction_mask + VfManWidth'(1);
+      unit          = SigWidth'(fraction_mask) + SigWidth'(1);
     end
   end
 
@@ -50,7 +50,9 @@ module cmx_fp_ceil
     ceiling = t;
     if (t.exp == '0) begin
       ceiling = VfZero;
-    end else if (t.exp == '1 || unbiased >= exp_calc_t'(VfManWidth)) begin
+    end else if (t.exp == '1) begin
+      ceiling = t.man == '0 ? '{sign: t.sign, exp: '1, man: '0} : VfNan;
+    end else if (unbiased >= exp_calc_t'(VfManWidth)) begin
       ceiling = t;
     end else if (unbiased < 0) begin
       ceiling = t.sign ? VfZero : VfOne;

@@ -13,8 +13,9 @@ module cmx_fp_to_fixed
 
   localparam int unsigned SigWidth = VfManWidth + 1;
   localparam int unsigned TermWidth = 42;
-  localparam int unsigned LeftMax = 16;  // SumFrac - VfManWidth - 1
+  localparam int unsigned LeftMax = SumFrac - VfManWidth;
   localparam int unsigned MagWidth = SigWidth + LeftMax;
+  localparam int unsigned ShiftWidth = $clog2(MagWidth) + 1;
   localparam int unsigned ShiftCalcWidth = 14;
 
   typedef logic signed [ShiftCalcWidth-1:0] shift_calc_t;
@@ -22,20 +23,25 @@ module cmx_fp_to_fixed
   // ==========================================================================
   // Stage 1: magnitude
   // ==========================================================================
-  // |v| 2^(40 - scale) is the significand shifted left by e + 17 - scale,
-  // which the caller keeps at 16 or below. The significand is placed 16 bits
-  // up and shifted right by the rest.
-  shift_calc_t                      right_full;
-  logic        [$clog2(MagWidth):0] right;
-  logic        [      MagWidth-1:0] magnitude;
+  // |v| 2^(40 - scale) is the significand shifted left by e + 17 - scale.
+  // The caller keeps |v| below 2^(scale + 1), so the shift is at most 17, and
+  // a SOFTMAX weight of exactly one at its own scale gives 2^40. The
+  // significand is placed 17 bits up and shifted right by the rest.
+  shift_calc_t                  right_full;
+  logic        [ShiftWidth-1:0] right;
+  logic        [  MagWidth-1:0] magnitude;
 
-  assign right_full = shift_calc_t'(scale) - shift_calc_t'(v.exp) +
-                      shift_calc_t'(VfBias + LeftMax - (SumFrac - VfManWidth));
-  assign right = right_full > shift_calc_t'(MagWidth) ? ($clog2(
-      MagWidth
-  ) + 1)'(MagWidth) : right_full < 0 ? '0 : right_full[$clog2(
-      MagWidth
-  ):0];
+  assign right_full = shift_calc_t'(scale) - shift_calc_t'(v.exp) + shift_calc_t'(VfBias);
+
+  always_comb begin
+    right = right_full[ShiftWidth-1:0];
+    if (right_full > shift_calc_t'(MagWidth)) begin
+      right = ShiftWidth'(MagWidth);
+    end else if (right_full < 0) begin
+      right = '0;
+    end
+  end
+
   assign magnitude = {1'b1, v.man, LeftMax'(0)} >> right;
 
   logic [MagWidth-1:0] s1_magnitude;
