@@ -426,8 +426,10 @@ Rounding a real value v to the internal float (written ``round(v)``) takes
 the nearest value with a 24-bit significand, ties to the even significand,
 with an unbounded exponent. A rounded magnitude of ``2^512`` or more gives
 infinity of the sign of v, and a rounded magnitude below ``2^-510`` gives
-zero of the sign of v. No finite input of any operation reaches either
-limit.
+zero of the sign of v. Finite inputs of a command never reach the upper
+limit. The SOFTMAX output multiply of section 7.9 is the only operation that
+can fall below the lower one, and its exact result is then far below half
+the smallest subnormal of every output format, so the output is unchanged.
 
 7.2 Add and multiply
 --------------------
@@ -477,7 +479,8 @@ for FP32, 0x7FC0 for BF16 and 0x7F for E4M3. An infinity or a finite value
 whose rounded magnitude is above the largest finite value of the format
 becomes that largest value with the sign of the result (FP32
 ``(2 - 2^-23) 2^127``, BF16 ``(2 - 2^-7) 2^127``, E4M3 448), and counts one
-saturation. A zero keeps its sign.
+saturation. A NaN is not a saturation. A zero keeps its sign, and a nonzero
+value that rounds to zero gives the zero of its own sign.
 
 7.5 exp2
 --------
@@ -503,8 +506,10 @@ and ``d < -510`` give +0, and a zero gives 1.
 6. The result is ``significand x 2^n``, which is +inf when n is 512 and +0
    when n is below -510.
 
-The result lies within 0.52 units in the last place (ULP, of the 24-bit
-significand) of ``2^d``. Every use of exp2 in this unit has ``d <= 0``.
+The result lies within 0.53 units in the last place (ULP, of the 24-bit
+significand) of ``2^d``. Steps 2 to 5 are within 0.515 ULP of ``2^(D /
+2^30)`` for every f, and the floor of step 1 adds up to 0.011 ULP. Every use
+of exp2 in this unit has ``d <= 0``.
 
 7.6 Reciprocal
 --------------
@@ -561,19 +566,22 @@ A scaled accumulator starts empty with ``A = 0``. A term v, an internal
 float, is added as follows. A zero term changes nothing.
 
 1. The term's scale is ``kv = ev + 1`` for the norms, where ev is the
-   unbiased exponent of v, so that ``|v| < 2^kv``. For SOFTMAX the scale is
-   given with the term (section 7.9).
+   unbiased exponent of v, so that ``|v| < 2^kv``. For SOFTMAX the term
+   stands for ``e 2^k'``, with e and k' of section 7.9, so its scale is k'
+   and ``T = floor(e 2^40)``, which is ``2^40`` when e is one.
 2. The new scale is ``k' = kv`` for an empty accumulator and
    ``k' = max(k, kv)`` otherwise, and the rise is
    ``min(k' - k, 63)`` (0 for an empty accumulator).
 3. ``A' = floor(A / 2^rise) + T`` with
-   ``T = sign(v) floor(|v| 2^(40 - k'))``, so ``|T| <= 2^40``.
+   ``T = sign(v) floor(|v| 2^(40 - k'))``, so ``|T| <= 2^40``. The floor of
+   a negative A is taken toward minus infinity, an arithmetic shift.
 
 At row end the lanes are combined. K is the largest k of the lanes that
 took a term, and the row sum is ``Asum = sum over those lanes of
 floor(A_l / 2^min(K - k_l, 63))``, an exact integer sum. The row value is
 ``round(Asum 2^(K - 40))``, or +0 when no lane took a term. A lane holds at
-most 4,096 terms, so ``|A| < 2^53`` and ``|Asum| < 2^57``.
+most 8,192 terms (an FP32 SOFTMAX row of 65,536 elements on 8 lanes), so
+``|A| <= 2^53`` and ``|Asum| <= 2^56``.
 
 7.9 SOFTMAX
 -----------
@@ -663,10 +671,10 @@ element (masked elements stay zero), whatever the other elements are.
 -----------------
 
 Each operation of sections 7.2 to 7.7 is within the bound listed with it
-(0.5 ULP for add, multiply and the decode of a normal value, 0.52 ULP for
-exp2 and the reciprocal, 0.51 ULP for the reciprocal square root). The
-accumulator of section 7.8 truncates each term and each rescale by less
-than ``2^(k - 40)``.
+(0.5 ULP for add, multiply and the decode of a normal value, 0.53 ULP for
+exp2, 0.52 ULP for the reciprocal and 0.51 ULP for the reciprocal square
+root). The accumulator of section 7.8 truncates each term and each rescale
+by less than ``2^(k - 40)``.
 
 A result y is compared with the exact result y* computed from the decoded
 inputs (after flushing and the policy) in exact arithmetic. The bounds
