@@ -105,7 +105,7 @@ FP_UNIT_TESTS := tb_cmx_fp_add tb_cmx_fp_mul tb_cmx_fp_exp2 tb_cmx_fp_recip tb_c
 
 # Output path of the vector unit, also out of the coverage figures until the
 # vector unit is measured
-OUT_UNIT_TESTS := tb_cmx_vec_writer
+OUT_UNIT_TESTS := tb_cmx_vec_writer tb_cmx_vec_out
 
 # ----------------------------------------------------------------------------
 # Result files
@@ -233,6 +233,25 @@ $(BUILD)/tb/unit/tb_cmx_vec_writer/Vtb: dv/unit/tb_cmx_vec_writer.sv $(OUT_WRITE
 	@$(VERILATOR) $(TB_VFLAGS) --top-module tb_cmx_vec_writer --Mdir $(@D)/obj \
 	  -o $(CURDIR)/$@ \
 	  $(OUT_WRITER_SRC) dv/unit/tb_cmx_vec_writer.sv > $(@D)/build.log 2>&1 || \
+	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
+
+# The output path bench builds from the parameter buffer, the output lanes
+# and the writer, and takes its expected values from the model arithmetic.
+OUT_PATH_SRC := rtl/cmx_pkg.sv rtl/cmx_vec_pkg.sv rtl/cmx_fifo.sv rtl/cmx_regfile_model.sv \
+                rtl/fakeregfile_32x46.sv rtl/fakeregfile_64x64.sv rtl/fakeregfile_128x64.sv \
+                rtl/cmx_ram_1r1w.sv rtl/cmx_ram_fifo.sv rtl/fakeram7_256x256.sv rtl/cmx_ram_1p.sv \
+                rtl/cmx_fp_imul.sv rtl/cmx_fp_add.sv rtl/cmx_fp_mul.sv rtl/cmx_fp_exp2.sv \
+                rtl/cmx_fp_decode.sv rtl/cmx_fp_encode.sv rtl/cmx_vec_params.sv \
+                rtl/cmx_vec_out_lane.sv rtl/cmx_vec_out.sv rtl/cmx_vec_writer.sv
+OUT_PATH_MODEL := dv/model/cmx_spad.c dv/model/cmx_vec_model.c
+
+$(BUILD)/tb/unit/tb_cmx_vec_out/Vtb: dv/unit/tb_cmx_vec_out.sv $(OUT_PATH_SRC) $(OUT_PATH_MODEL) \
+                                    $(MODEL_H) dv/coverage.vlt
+	@mkdir -p $(@D)
+	@echo "build tb_cmx_vec_out"
+	@$(VERILATOR) $(TB_VFLAGS) --top-module tb_cmx_vec_out --Mdir $(@D)/obj \
+	  -o $(CURDIR)/$@ \
+	  $(OUT_PATH_SRC) dv/unit/tb_cmx_vec_out.sv $(OUT_PATH_MODEL) > $(@D)/build.log 2>&1 || \
 	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 
 # The arithmetic benches build from their own units and the C reference, and
