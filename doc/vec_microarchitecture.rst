@@ -217,3 +217,167 @@ while a write is presented.
 
 5 Arithmetic units
 ==================
+
+5.1 Conventions
+---------------
+
+The arithmetic units ``cmx_fp_*`` compute the internal float operations of
+the numerics section of the specification bit for bit. Each is a fixed
+pipeline with no valid, enable or reset. Its inputs feed the first stage's
+logic directly and its output is a register, so an input applied in cycle c
+gives its result in cycle c plus the latency. Callers drive the inputs from
+registers and carry their own valid bits beside the pipeline. The latencies
+are the ``Fp*Latency`` constants of ``cmx_vec_pkg``, listed in the
+following table with the stage contents.
+
+.. list-table:: Arithmetic units
+   :header-rows: 1
+   :widths: 20 9 71
+
+   * - Unit
+     - Latency
+     - Stages
+   * - ``cmx_fp_add``
+     - 4
+     - Classes, magnitude order and exponent difference; alignment with
+       guard, round and sticky bits and the 28-bit add; leading-zero count
+       and normalization; rounding and range
+   * - ``cmx_fp_mul``
+     - 3
+     - Two 24 x 12 partial products and the exponent sum; 48-bit product
+       and one-bit normalization; rounding and range
+   * - ``cmx_fp_exp2``
+     - 10
+     - ``floor(d 2^30)`` by a signed shift; the three products
+       ``C3 R``, ``C2 R`` and ``C1 R`` and the table read (2 stages);
+       ``Q2`` (2); ``Q1`` (2); ``Z = TE[i] (2^32 + Q1)`` (2); rounding
+   * - ``cmx_fp_recip``
+     - 10
+     - Seed table; ``E1`` (2); ``Y1`` (2); ``E2`` (2); ``Y2`` (2);
+       rounding
+   * - ``cmx_fp_rsqrt``
+     - 14
+     - Exponent parity, seed table; ``Y0^2`` (2); ``H0`` (2); ``Y1`` (2);
+       ``floor(Y1^2 / 2^30)`` (2); ``H1`` (2); ``Y2`` (2); rounding
+   * - ``cmx_fp_decode``
+     - 1
+     - Field split, subnormal normalization and classes in one stage
+   * - ``cmx_fp_encode``
+     - 2
+     - Format limits and the denormalizing shift; rounding, saturation
+       and packing
+   * - ``cmx_fp_ceil``
+     - 1
+     - Fraction mask and increment in one stage
+   * - ``cmx_fp_to_fixed``
+     - 2
+     - Shift of the significand into the 41-bit magnitude; sign
+   * - ``cmx_fp_from_fixed``
+     - 3
+     - Magnitude of the 60-bit sum; leading-zero count and
+       normalization; rounding and range
+
+5.2 Multiplies
+--------------
+
+Every integer multiply of exp2, the reciprocal and the reciprocal square
+root is a ``cmx_fp_imul``. Its first stage forms two or three partial
+products, the largest of 42 x 9, 34 x 13 and 32 x 14 bits, and its second
+stage adds them to an addend, or subtracts them from it, and keeps the bits
+above a fixed floor point. The floors and subtractions of the specification therefore cost no
+stage of their own. Two identities are used to keep one carry chain per
+stage:
+
+* ``(C2 + Q3) R`` of exp2 is formed as ``C2 R + Q3 R``, with ``C2 R``
+  computed in parallel with ``C3 R``, and likewise ``(C1 + Q2) R``.
+* ``3 x 2^30 - floor(X Y0^2 / 2^27)`` of the reciprocal square root is
+  ``floor((3 x 2^57 + 2^27 - 1 - X Y0^2) / 2^27)``, and ``H1`` is formed
+  the same way.
+
+``cmx_fp_newton_round`` rounds ``Y2`` of the reciprocal and the reciprocal
+square root to 24 bits and picks the exponent from bit 32. The longest
+stages are the three-operand sums of about 64 bits in exp2 and the
+reciprocal square root.
+
+5.3 Tables
+----------
+
+The three seed tables are constants in the RTL, as listed in the following
+table. ``TE`` is written out as a case statement with its formula beside
+it. ``TR`` and ``TS`` are built at elaboration by constant functions from
+their integer forms, with no real arithmetic.
+
+.. list-table:: Tables
+   :header-rows: 1
+   :widths: 16 14 18 52
+
+   * - Table
+     - Entries
+     - Width
+     - Integer form
+   * - ``TE`` (exp2)
+     - 64
+     - 32 bits
+     - ``round(2^(31 + i / 64))``
+   * - ``TR`` (reciprocal)
+     - 256
+     - 17 bits
+     - ``floor((2^27 + 513 + 2 i) / (2 (513 + 2 i)))``
+   * - ``TS`` (reciprocal square root)
+     - 384
+     - 17 bits
+     - The y with ``(2 y - 1)^2 (2 i + 1) <= 2^44 < (2 y + 1)^2 (2 i + 1)``
+
+5.4 Interface notes
+-------------------
+
+``cmx_fp_to_fixed`` accepts ``|v| < 2^(scale + 1)``, one binade more than
+the accumulator needs for the norms, so a SOFTMAX weight of one at its own
+scale gives the term ``2^40``. ``cmx_fp_ceil`` returns the canonical NaN
+for a NaN and keeps an infinity. Every unit takes a zero with a nonzero
+fraction as a zero and produces zeros with a zero fraction only.
+
+5.5 Verification
+----------------
+
+Each unit has a Verilator testbench (``dv/unit/tb_cmx_fp_*.sv``) that
+drives one input per cycle and compares every result bit for bit with a C
+reference (``dv/unit/cmx_fp_ref.c``) written from the specification. The
+reference computes add and multiply by exact integer arithmetic, and
+exp2, the reciprocal and the reciprocal square root by the steps of the
+specification in 128-bit integers, with its tables computed in long
+double arithmetic. It also measures each of those three against exact arithmetic,
+and a bench fails when a result exceeds the specified bound or an
+intermediate value leaves its stated range. The sweeps are listed in the
+following table.
+
+.. list-table:: Arithmetic unit sweeps
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Bench
+     - Inputs
+   * - add, mul
+     - Every pair of 16 special values, ties, exact and near cancellation,
+       sums and products at both range limits, random operands with long
+       runs of ones and zeros
+   * - exp2
+     - Special values, the limits 512 and -510 and their neighbours, every
+       integer in range, small and full-range arguments
+   * - recip, rsqrt
+     - Every pattern of the top 19 fraction bits (and both exponent
+       parities for rsqrt), the exponent limits; ``+exhaustive`` runs all
+       2^23 fractions
+   * - decode
+     - Every BF16 and E4M3 code with and without flushing, with noise in
+       the unused input bits, and FP32 by class
+   * - encode
+     - Every internal value that BF16 holds exactly, to each format, and
+       full significands around the subnormal and saturation limits
+   * - ceil, to_fixed, from_fixed
+     - Every binary point position, the term and sum limits, random
+       values across the scale range
+
+A separate C run of the reference over every fraction of exp2 (2^30
+values) and every significand of the reciprocal and reciprocal square
+root gave worst errors of 0.515, 0.511 and 0.505 ULP.
