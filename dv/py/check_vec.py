@@ -319,7 +319,14 @@ def check_command(record):
             f"exact {y_exact[row, col]!r}, bound {bound[row, col]!r}"
         )
     count = int(np.count_nonzero(bad | not_nan | not_zero))
-    return problems, count, int(np.count_nonzero(checked | nan_mask | must_zero))
+    # Share of the arithmetic margin, the bound less its output rounding, used
+    half_ulp = out_fmt.ulp(y_exact) / 2
+    with np.errstate(invalid="ignore"):
+        margin = bound - half_ulp
+        measured = checked & within & np.isfinite(error) & np.isfinite(bound) & (margin > 0)
+    excess = np.maximum(error[measured] - half_ulp[measured], 0.0) / margin[measured]
+    worst = float(excess.max()) if excess.size else 0.0
+    return problems, count, int(np.count_nonzero(checked | nan_mask | must_zero)), worst
 
 
 def main():
@@ -330,6 +337,7 @@ def main():
     retires, declared = read_trace(args.trace)
     passed = failed = skipped = 0
     elements = 0
+    worst = 0.0
     for record in retires:
         if record.words is None or record.code != 0 or record.model_code != 0:
             skipped += 1
@@ -337,8 +345,9 @@ def main():
         if "y" not in record.blocks:
             skipped += 1
             continue
-        problems, count, checked = check_command(record)
+        problems, count, checked, ratio = check_command(record)
         elements += checked
+        worst = max(worst, ratio)
         if problems:
             failed += 1
             d = decode_desc(record.words)
@@ -352,7 +361,10 @@ def main():
         else:
             passed += 1
 
-    print(f"{passed} passed, {failed} failed, {skipped} skipped, {elements} elements")
+    print(
+        f"{passed} passed, {failed} failed, {skipped} skipped, {elements} elements, "
+        f"worst error {worst:.2f} of its margin"
+    )
     problem = None
     if not declared:
         problem = "the trace declares no checked commands"
