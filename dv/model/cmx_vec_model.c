@@ -72,11 +72,11 @@ enum {
 
 /* Element classes after the statistics pass */
 enum {
-  CLS_MASKED = 0,
-  CLS_FINITE = 1,
-  CLS_NAN    = 2,
+  CLS_MASKED      = 0,
+  CLS_FINITE      = 1,
+  CLS_NAN         = 2,
   CLS_WEIGHT_ZERO = 3,
-  CLS_UNREAD = 4
+  CLS_UNREAD      = 4
 };
 
 /* Reserved bits, word 0 first */
@@ -238,7 +238,7 @@ static vf_t vf_unpack(uint64_t bits)
   return vf_make(sign, VF_NORMAL, biased - VF_BIAS, VF_HIDDEN | fraction);
 }
 
-/* round(v) of section 7.1 for v = (-1)^sign magnitude 2^scale */
+/* Nearest 24-bit significand, ties to even, for (-1)^sign magnitude 2^scale */
 static vf_t vf_round(int sign, u128 magnitude, int scale)
 {
   int  msb;
