@@ -107,7 +107,6 @@ module cmx_fp_exp2
       6'd61: exp2_table = 32'hF7D0_DF73;
       6'd62: exp2_table = 32'hFA83_B2DB;
       6'd63: exp2_table = 32'hFD3E_0C0D;
-      default: exp2_table = 'x;
     endcase
   endfunction
 
