@@ -107,6 +107,9 @@ FP_UNIT_TESTS := tb_cmx_fp_add tb_cmx_fp_mul tb_cmx_fp_exp2 tb_cmx_fp_recip tb_c
 # vector unit is measured
 OUT_UNIT_TESTS := tb_cmx_vec_writer tb_cmx_vec_out
 
+# Statistics path of the vector unit, likewise out of the coverage figures
+STATS_UNIT_TESTS := tb_cmx_vec_stats
+
 # ----------------------------------------------------------------------------
 # Result files
 # ----------------------------------------------------------------------------
@@ -117,6 +120,8 @@ RES_UNIT  := $(addprefix $(BUILD)/tb/unit/,$(addsuffix .res,$(UNIT_TESTS) $(FP_U
              $(addprefix $(BUILD)/tb/unit/,$(addsuffix .res,$(OUT_UNIT_TESTS))) \
              $(BUILD)/tb/model/selftest.res \
              $(addprefix $(BUILD)/tb/model/vec_,$(addsuffix .res,units exp2 commands wide))
+
+RES_UNIT  += $(addprefix $(BUILD)/tb/unit/,$(addsuffix .res,$(STATS_UNIT_TESTS)))
 
 # Counts PASS and FAIL lines, prints one summary and fails on unknown failures
 define tb_summary
@@ -275,6 +280,26 @@ $(BUILD)/tb/unit/tb_cmx_fp_%/Vtb: dv/unit/tb_cmx_fp_%.sv dv/unit/tb_cmx_fp.svh d
 	  -o $(CURDIR)/$@ \
 	  $(FP_UNIT_SRC) dv/unit/tb_cmx_fp_$*.sv dv/unit/cmx_fp_ref.c > $(@D)/build.log 2>&1 || \
 	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
+
+# The statistics bench builds from the unpack, statistics and row math units
+# with their arithmetic, and checks them against its own C reference.
+STATS_PATH_SRC := rtl/cmx_pkg.sv rtl/cmx_vec_pkg.sv rtl/cmx_fifo.sv rtl/cmx_regfile_model.sv \
+                  rtl/fakeregfile_32x46.sv rtl/fakeregfile_64x64.sv rtl/fakeregfile_128x64.sv \
+                  rtl/cmx_ram_1r1w.sv rtl/cmx_ram_fifo.sv rtl/cmx_screen_count.sv \
+                  rtl/cmx_fp_imul.sv rtl/cmx_fp_newton_round.sv rtl/cmx_fp_add.sv \
+                  rtl/cmx_fp_mul.sv rtl/cmx_fp_ceil.sv rtl/cmx_fp_decode.sv rtl/cmx_fp_exp2.sv \
+                  rtl/cmx_fp_recip.sv rtl/cmx_fp_rsqrt.sv rtl/cmx_fp_to_fixed.sv \
+                  rtl/cmx_fp_from_fixed.sv rtl/cmx_vec_unpack.sv rtl/cmx_vec_stats_lane.sv \
+                  rtl/cmx_vec_stats.sv rtl/cmx_vec_rowmath.sv
+
+$(BUILD)/tb/unit/tb_cmx_vec_stats/Vtb: dv/unit/tb_cmx_vec_stats.sv dv/unit/cmx_vec_stats_ref.c \
+                                      $(STATS_PATH_SRC) dv/coverage.vlt
+	@mkdir -p $(@D)
+	@echo "build tb_cmx_vec_stats"
+	@$(VERILATOR) $(TB_VFLAGS) --top-module tb_cmx_vec_stats --Mdir $(@D)/obj \
+	  -o $(CURDIR)/$@ \
+	  $(STATS_PATH_SRC) dv/unit/tb_cmx_vec_stats.sv dv/unit/cmx_vec_stats_ref.c \
+	  > $(@D)/build.log 2>&1 || { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 
 $(BUILD)/tb/unit/%.res: $(BUILD)/tb/unit/%/Vtb tb-force
 	@log=$(@D)/$*.log; rm -f $(@D)/$*.dat; \

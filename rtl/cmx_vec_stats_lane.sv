@@ -276,14 +276,13 @@ module cmx_vec_stats_lane
   // --------------------------------------------------------------------------
   localparam int unsigned SmDelay = SoftmaxTermStage - MaxStage - 1;
 
-  logic    [       RiseWidth-1:0] sm_rise;
-  logic    [         SmDelay-1:0] sm_valid_pipe_q;
-  logic    [         SmDelay-1:0] sm_last_pipe_q;
-  logic    [         SmDelay-1:0] sm_term_pipe_q;
-  logic    [         SmDelay-1:0] sm_start_pipe_q;
-  logic    [       RiseWidth-1:0] sm_rise_pipe_q  [SmDelay];
-  cmx_vf_t                        exp_out;
-  logic    [FpToFixedLatency-1:0] exp_one_q;
+  logic    [RiseWidth-1:0] sm_rise;
+  logic    [  SmDelay-1:0] sm_valid_pipe_q;
+  logic    [  SmDelay-1:0] sm_last_pipe_q;
+  logic    [  SmDelay-1:0] sm_term_pipe_q;
+  logic    [  SmDelay-1:0] sm_start_pipe_q;
+  logic    [RiseWidth-1:0] sm_rise_pipe_q  [SmDelay];
+  cmx_vf_t                 exp_out;
 
   assign sm_rise = sm_start_q ? '0 : rise_of(
       sm_key_q, sm_int_q, sm_exact_q, sm_prev_key_q, sm_prev_int_q, sm_prev_exact_q
@@ -308,11 +307,6 @@ module cmx_vec_stats_lane
       .d     (add_out),
       .result(exp_out)
   );
-
-  // The converter stops short of 2^40, which a term of exactly 1 needs
-  always_ff @(posedge clk) begin
-    exp_one_q <= {exp_one_q[FpToFixedLatency-2:0], exp_out == VfOne};
-  end
 
   // ==========================================================================
   // Norm path
@@ -490,7 +484,7 @@ module cmx_vec_stats_lane
       acc_start_q   <= {1'b0, sm_start_pipe_q[SmDelay-1]};
       acc_rise_q[0] <= sm_rise_pipe_q[SmDelay-1];
       acc_rise_q[1] <= '0;
-      acc_add_q[0]  <= exp_one_q[FpToFixedLatency-1] ? TermOne : fix_b_term;
+      acc_add_q[0]  <= fix_b_term;
       acc_add_q[1]  <= '0;
     end else begin
       acc_last_q    <= nm_last_pipe_q[NmDelay-1];
@@ -589,10 +583,11 @@ module cmx_vec_stats_lane
 
   // A row sum stays below 2^53 in magnitude for 4,096 terms of 2^40, and
   // twice that for the 8,192 FP32 terms of a lane
-  assert property (@(posedge clk) disable iff (!rst_n)
-      afin_valid |-> afin_sum[0][LaneSumWidth-1-:3] inside {3'b000, 3'b111} &&
-      afin_sum[1][LaneSumWidth-1-:3] inside {3'b000, 3'b111})
-  else $error("cmx_vec_stats_lane: row sum near the accumulator limit");
+  for (genvar c = 0; c < 2; c++) begin : g_sum_range
+    assert property (@(posedge clk) disable iff (!rst_n)
+        acc_valid_q && acc_term_q[c] |-> sum_next[c][LaneSumWidth-1-:3] inside {3'b000, 3'b111})
+    else $error("cmx_vec_stats_lane: row sum near the accumulator limit");
+  end
 `endif
 
 endmodule
