@@ -17,6 +17,226 @@ pipelines, credits and RAMs. The behaviour at the ports is specified in
 3 Statistics path
 =================
 
+The statistics path reduces the port A beats of each row to the row's
+statistics. It contains unpack A (``cmx_vec_unpack`` with ``Count`` set),
+``cmx_vec_stats`` with sixteen ``cmx_vec_stats_lane`` instances and the
+lane combine, and ``cmx_vec_rowmath`` with the statistics FIFO. Nothing in
+it stalls. Every unit takes one slice or one row per cycle, so rows of a
+single slice stream at the slice rate.
+
+3.1 Unpack
+----------
+
+Both unpack instances take a tag and, for a tag with a read, the head of
+the response FIFO. A beat leaves as one slice, or as two slices on
+consecutive cycles for E4M3 input, lower half first. A tag without a read
+gives one marker slice with ``first`` and ``last`` set. A parameter tag on
+port B passes its raw beat to ``cmx_vec_params`` one cycle later and gives
+no slice.
+
+A slice enters the sixteen ``cmx_fp_decode`` instances only when the
+two-slice output queue is sure to have room for it, counting the slice in
+the decoders and the slice leaving the queue in the same cycle. The queue
+presents a slice only while ``emit_allow`` is high. The decoders therefore
+never hold a slice, and unpack B never releases a slice without an
+output-buffer credit. Unpack A has ``emit_allow`` tied high and issues one
+slice per cycle, two cycles after the beat leaves its response FIFO.
+
+The screen stage after the decoders applies masks and classes in one
+cycle. A lane is kept when its element lies below the tag's kept length,
+the lane is below 8 for FP32 input and the beat was read without error.
+The zero policy is applied here: a NaN-class element becomes weight zero
+in SOFTMAX and a finite +0 in the norms, so the later units see the NaN
+class only under the propagate policy. ``x0`` is lane 0 of the row's first
+slice after the policy, held for the rest of the row. Unpack A adds the
+NaN-class and subnormal lanes of each slice to the shared
+``cmx_screen_count`` counters.
+
+3.2 Statistics lanes
+--------------------
+
+Each lane registers its element, class, ``x0`` and the slice flags, and
+keeps its own copies of the opcode and the decoded scale. The two
+operations share one multiplier, one adder and two ``cmx_fp_to_fixed``
+converters, whose inputs are switched by the opcode, since a command
+reaches the lanes only after the previous one has left them. The cycle at
+which each unit's inputs are presented, counted from the lane input
+register, is listed in the following table.
+
+.. list-table:: Statistics lane stages
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cycle
+     - SOFTMAX
+     - LAYERNORM, RMSNORM
+   * - 0
+     - ``t = x c`` (multiplier)
+     - ``d = x - x0`` (adder), with ``x0 = +0`` for RMSNORM
+   * - 3
+     - ``ceil(t)``
+     -
+   * - 4
+     - Integer of the ceiling (converter A at scale 40), ceiling key
+     - ``d d`` (multiplier)
+   * - 6
+     - Running ceiling
+     -
+   * - 7
+     - ``t - k'`` (adder), rise of ``k'``
+     - Running scales of ``d`` and ``d d``
+   * - 8
+     -
+     - Terms of ``d`` and ``d d`` (converters A and B), rises
+   * - 10
+     -
+     - Accumulator input register
+   * - 11
+     - ``exp2(t - k')``
+     - Accumulate loop
+   * - 21
+     - Term of the weight (converter B at scale 0)
+     -
+   * - 23
+     - Accumulator input register
+     -
+   * - 24
+     - Accumulate loop
+     -
+
+The cycles follow from the ``Fp*Latency`` constants of ``cmx_vec_pkg``.
+The SOFTMAX ceiling is held as a 34-bit order key, the internal float
+with its sign folded so that unsigned order is numeric order, and, when
+its magnitude is below 2^30, also as an exact 32-bit integer taken from
+the converter. The running ceiling is then one unsigned compare and
+select per cycle. The rise ``min(k' - k, 63)`` is formed in the next cycle:
+zero for equal keys, the integer difference when both ceilings are below
+2^30, and 63 otherwise, because two distinct integer ceilings of which one
+is at or above 2^30 differ by 64 or more. The norms take the scale
+``kv = ev + 1`` from the exponent field as a 12-bit integer, and a zero
+term leaves the scale and the row's empty state as they are.
+
+The accumulate loop holds only the arithmetic shift of the 56-bit sum by
+the registered rise and the add of the registered term. The first term of
+a row in a lane replaces the sum. At the last slice of a row each lane
+reports its final scale and whether it took a term, at cycle 8 for SOFTMAX
+and 9 for the norms, and its final sums at cycle 25 and 12.
+
+3.3 Lane combine
+----------------
+
+``cmx_vec_stats`` combines the lanes from the final scales first. Two
+stages find the largest key of the lanes that took a term, sixteen to four
+and four to one, and a third forms each lane's rise to the row scale K by
+the rule of the lanes. The rise vector waits in a delay line until the
+lane sums arrive, 14 cycles for SOFTMAX, whose scales are final before
+exp2, and none for the norms. Each lane sum is then shifted by its rise,
+lanes without a term give zero, and a 60-bit adder tree, one level per
+cycle, forms the row sum of each accumulator. ``cmx_fp_from_fixed``
+converts it at scale 0 for SOFTMAX and at K for the norms.
+
+The error and NaN flags of a row are gathered as its slices enter the
+lanes. With the row index, ``cmd_last`` and ``x0`` they wait in a flop
+FIFO of 36 entries until the row's sums leave. The sums of a row leave 35
+cycles after its last slice enters ``cmx_vec_stats`` for SOFTMAX and 22
+cycles for the norms. ``empty`` is set for a SOFTMAX row without a term
+that is neither a NaN row nor errored.
+
+3.4 Row math
+------------
+
+``cmx_vec_rowmath`` takes one row per cycle through a fixed pipeline. The
+cycle at which each unit's inputs are presented, counted from its input
+register, is listed in the following table.
+
+.. list-table:: Row math stages
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cycle
+     - SOFTMAX
+     - LAYERNORM, RMSNORM
+   * - 0
+     - ``invS = recip(S)``
+     - ``m1 = S1 invL``, ``m2 = S2 invL``
+   * - 3
+     -
+     - ``mean = x0 + m1``, ``q = m1 m1``
+   * - 6
+     -
+     - ``var = m2 - q``
+   * - 10
+     -
+     - Clamp of ``var`` to +0, ``var + eps``
+   * - 14
+     -
+     - ``r = rsqrt(var + eps)``
+   * - 28
+     - Push of ``K`` and ``invS``
+     - Push of ``mean`` (+0 for RMSNORM) and ``r``
+
+RMSNORM arrives with ``S1 = +0``, so ``m1`` and ``q`` are +0 and the
+variance step returns ``m2`` unchanged. During a norm command the
+reciprocal unit takes L, converted by ``cmx_fp_from_fixed`` at scale 40,
+and its settled output is held as ``invL``. An assertion checks that no
+norm row arrives within the 15 cycles that this takes after
+``cmd_start``. ``eps`` is decoded once without flushing.
+
+3.5 Statistics FIFO
+-------------------
+
+The FIFO holds ``stats_slots`` (64) entries of ``cmx_vec_stats_t``, 71 bits
+each, 4,544 bits in all, so it is a ``cmx_ram_fifo`` on two columns of
+``fakeregfile_64x64``. A row is pushed 28 cycles after it enters row math,
+and ``ready_valid`` pulses one cycle later, when the entry can be read,
+with ``ready_err`` set for a row whose statistics pass saw a read error.
+From the pop of a row's last beat at response FIFO A, ``ready_valid``
+follows 67 cycles later for SOFTMAX and 54 for the norms. The sequencer
+holds a slot for every row between its first statistics read and the pop
+of its statistics, so a push always finds room, which an assertion checks.
+
+The storage of the statistics path is listed in the following table.
+
+.. list-table:: Statistics path storage
+   :header-rows: 1
+   :widths: 30 12 18 40
+
+   * - Storage
+     - Entries
+     - Placement
+     - Contents
+   * - Unpack output queue (``cmx_fifo``), per instance
+     - 2
+     - Flops
+     - ``cmx_vec_slice_t``
+   * - Row flag FIFO (``cmx_fifo``)
+     - 36
+     - Flops
+     - Row index, error and NaN flags, ``cmd_last``, ``x0``
+   * - Statistics FIFO (``cmx_ram_fifo``)
+     - 64
+     - ``fakeregfile_64x64``, two columns
+     - ``cmx_vec_stats_t``
+
+3.6 Verification
+----------------
+
+``dv/unit/tb_cmx_vec_stats.sv`` drives unpack A, ``cmx_vec_stats`` and
+``cmx_vec_rowmath`` with tags and beats under random stalls, random pops of
+the statistics FIFO and a sequencer's slot limit. A C reference
+(``dv/unit/cmx_vec_stats_ref.c``) written from the numerics section of the
+specification computes each row in exact integer arithmetic, and the
+bench compares every row's error, NaN and empty flags, statistics and
+ready pulse, and each command's counts, bit for bit. A second unpack
+instance takes the same streams behind a random credit, with parameter
+beats in front, and must give the same slices. The directed commands
+cover rising ceilings in BF16 and E4M3, inputs of 1.5 x 2^127 under both
+signs of c, rows of -inf, a negative causal offset with empty rows, short
+rows that leave lanes without terms, a NaN in the first or last element
+under each policy, constant rows with ``eps = 0``, LAYERNORM rows far from
+zero, read errors and a flush in mid-command. Sixty random commands
+follow.
+
 4 Output path
 =============
 
