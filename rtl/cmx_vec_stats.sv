@@ -91,14 +91,37 @@ module cmx_vec_stats
     return gap[RiseWidth-1:0];
   endfunction
 
-  function automatic scale_t scale_max(input scale_t first, input scale_t second);
-    return (second.key > first.key) ? second : first;
+  // Largest of four from six compares made in parallel, so that a stage
+  // holds one compare and a select
+  function automatic scale_t scale_max4(input scale_t in0, input scale_t in1, input scale_t in2,
+                                        input scale_t in3);
+    logic ge01, ge02, ge03, ge12, ge13, ge23;
+    ge01 = in0.key >= in1.key;
+    ge02 = in0.key >= in2.key;
+    ge03 = in0.key >= in3.key;
+    ge12 = in1.key >= in2.key;
+    ge13 = in1.key >= in3.key;
+    ge23 = in2.key >= in3.key;
+    if (ge01 && ge02 && ge03) return in0;
+    if (!ge01 && ge12 && ge13) return in1;
+    if (!ge02 && !ge12 && ge23) return in2;
+    return in3;
   endfunction
 
-  function automatic logic signed [NormScaleWidth-1:0] norm_max(
-      input logic signed [NormScaleWidth-1:0] first,
-      input logic signed [NormScaleWidth-1:0] second);
-    return (second > first) ? second : first;
+  function automatic logic signed [NormScaleWidth-1:0] norm_max4(
+      input logic signed [NormScaleWidth-1:0] in0, input logic signed [NormScaleWidth-1:0] in1,
+      input logic signed [NormScaleWidth-1:0] in2, input logic signed [NormScaleWidth-1:0] in3);
+    logic ge01, ge02, ge03, ge12, ge13, ge23;
+    ge01 = in0 >= in1;
+    ge02 = in0 >= in2;
+    ge03 = in0 >= in3;
+    ge12 = in1 >= in2;
+    ge13 = in1 >= in3;
+    ge23 = in2 >= in3;
+    if (ge01 && ge02 && ge03) return in0;
+    if (!ge01 && ge12 && ge13) return in1;
+    if (!ge02 && !ge12 && ge23) return in2;
+    return in3;
   endfunction
 
   // ==========================================================================
@@ -277,19 +300,11 @@ module cmx_vec_stats
     group_took_q       <= kfin_took;
     for (int l = 0; l < Lanes; l++) group_lane_second_q[l] <= lane_second[l];
     for (int g = 0; g < Groups; g++) begin
-      group_first_q[g] <= scale_max(
-          scale_max(
-              lane_first[4*g], lane_first[4*g+1]
-          ),
-          scale_max(
-              lane_first[4*g+2], lane_first[4*g+3])
+      group_first_q[g] <= scale_max4(
+          lane_first[4*g], lane_first[4*g+1], lane_first[4*g+2], lane_first[4*g+3]
       );
-      group_second_q[g] <= norm_max(
-          norm_max(
-              lane_second[4*g], lane_second[4*g+1]
-          ),
-          norm_max(
-              lane_second[4*g+2], lane_second[4*g+3])
+      group_second_q[g] <= norm_max4(
+          lane_second[4*g], lane_second[4*g+1], lane_second[4*g+2], lane_second[4*g+3]
       );
     end
   end
@@ -312,15 +327,11 @@ module cmx_vec_stats
     row_lane_first_q <= group_lane_first_q;
     row_took_q       <= group_took_q;
     for (int l = 0; l < Lanes; l++) row_lane_second_q[l] <= group_lane_second_q[l];
-    row_first_q <= scale_max(
-        scale_max(group_first_q[0], group_first_q[1]), scale_max(group_first_q[2], group_first_q[3])
+    row_first_q <= scale_max4(
+        group_first_q[0], group_first_q[1], group_first_q[2], group_first_q[3]
     );
-    row_second_q <= norm_max(
-        norm_max(
-            group_second_q[0], group_second_q[1]
-        ),
-        norm_max(
-            group_second_q[2], group_second_q[3])
+    row_second_q <= norm_max4(
+        group_second_q[0], group_second_q[1], group_second_q[2], group_second_q[3]
     );
   end
 
