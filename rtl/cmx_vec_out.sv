@@ -41,6 +41,7 @@ module cmx_vec_out
   localparam int unsigned WordWidth = $clog2(Cfg.param_channels / VecLanes);
   localparam int unsigned ChannelBits = 16;
   localparam int unsigned HalfLanes = Lanes / 2;
+  localparam int unsigned RemainingWidth = VecSliceIdxWidth + 6;
 
   // Stages of the shared track, counted from the lane input register
   localparam int unsigned GammaInStage = OutGammaStage - FpDecodeLatency;
@@ -133,7 +134,7 @@ module cmx_vec_out
   // every kept element; SOFTMAX writes zero at an element without weight
   // and at every element of a row without weight.
   logic [VecSliceIdxWidth+3:0] first_element;
-  logic [VecSliceIdxWidth+5:0] remaining;
+  logic [  RemainingWidth-1:0] remaining;
   logic                        marker;
   logic                        empty_row;
   logic [           Lanes-1:0] kept;
@@ -141,14 +142,14 @@ module cmx_vec_out
   logic [           Lanes-1:0] force_nan;
 
   assign first_element = wide_q ? {1'b0, slice.ctl.slice, 3'b000} : {slice.ctl.slice, 4'b0000};
-  assign remaining = (VecSliceIdxWidth + 6)'(slice.ctl.elems) - (VecSliceIdxWidth + 6)'(first_element);
+  assign remaining = RemainingWidth'(slice.ctl.elems) - RemainingWidth'(first_element);
   assign marker = slice.ctl.skip || slice.ctl.empty;
   assign empty_row = softmax_q && !row_stats.nan_row && (row_stats.empty || slice.ctl.empty) &&
       !slice.ctl.skip;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      kept[l] = !marker && !remaining[VecSliceIdxWidth+5] && (remaining > (VecSliceIdxWidth + 6)'(l)) &&
+      kept[l] = !marker && !remaining[RemainingWidth-1] && (remaining > RemainingWidth'(l)) &&
           (!wide_q || l < HalfLanes);
       force_nan[l] = kept[l] && row_stats.nan_row;
       force_zero[l] = !kept[l] || (!row_stats.nan_row && softmax_q &&
@@ -363,7 +364,8 @@ module cmx_vec_out
   assert property (@(posedge clk) disable iff (!rst_n) slice_valid |-> emit_allow)
   else $error("cmx_vec_out: slice issued without a credit");
 
-  assert property (@(posedge clk) disable iff (!rst_n) slice_valid && slice.ctl.first |-> stats_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_valid && slice.ctl.first |-> stats_valid)
   else $error("cmx_vec_out: row issued before its statistics");
 
   assert property (@(posedge clk) disable iff (!rst_n) held_q <= OccWidth'(Depth))

@@ -146,8 +146,21 @@ module cmx_vec_params
   assert property (@(posedge clk) disable iff (!rst_n) !(beta_write && beta_rd_en))
   else $error("cmx_vec_params: beta read during the load");
 
-  assert property (@(posedge clk) disable iff (!rst_n) param_valid |-> word_q < VecBeatCntWidth'(Words))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      param_valid |-> word_q < VecBeatCntWidth'(Words))
   else $error("cmx_vec_params: parameter beat past the buffer");
+
+  // Set once the command's load is complete
+  logic loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loaded_q <= 1'b0;
+    else if (flush || cmd_start) loaded_q <= 1'b0;
+    else if (load_final) loaded_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(param_valid && loaded_q))
+  else $error("cmx_vec_params: parameter beat after the load");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       param_valid && !beta_phase_q |-> param_word == VecBeatIdxWidth'(word_q))

@@ -498,7 +498,8 @@ module tb_cmx_vec_writer;
   task automatic wait_rows(input string name);
     int unsigned cycles;
     cycles = 0;
-    while ((expected_done.size() != 0 || expected_writes.size() != 0) && cycles < TimeoutCycles) begin
+    while ((expected_done.size() != 0 || expected_writes.size() != 0) &&
+           cycles < TimeoutCycles) begin
       @(posedge clk);
       cycles++;
     end
