@@ -468,9 +468,9 @@ following table with the stage contents.
        and one-bit normalization; rounding and range
    * - ``cmx_fp_exp2``
      - 10
-     - ``floor(d 2^30)`` by a signed shift; the three products
-       ``C3 R``, ``C2 R`` and ``C1 R`` and the table read (2 stages);
-       ``Q2`` (2); ``Q1`` (2); ``Z = TE[i] (2^32 + Q1)`` (2); rounding
+     - ``floor(d 2^30)`` by a signed shift; ``C2 + Q3`` and the table
+       read (2 stages); ``C1 + Q2`` (2); ``Q1`` (2);
+       ``Z = TE[i] (2^32 + Q1)`` (2); rounding
    * - ``cmx_fp_recip``
      - 10
      - Seed table; ``E1`` (2); ``Y1`` (2); ``E2`` (2); ``Y2`` (2);
@@ -508,8 +508,9 @@ above a fixed floor point. The floors and subtractions of the specification ther
 stage of their own. Two identities are used to keep one carry chain per
 stage:
 
-* ``(C2 + Q3) R`` of exp2 is formed as ``C2 R + Q3 R``, with ``C2 R``
-  computed in parallel with ``C3 R``, and likewise ``(C1 + Q2) R``.
+* ``C2 + Q3`` of exp2 is ``floor((C3 R + C2 2^30) / 2^30)``, so the
+  coefficient is the addend of the multiply before it, and likewise
+  ``C1 + Q2``.
 * ``3 x 2^30 - floor(X Y0^2 / 2^27)`` of the reciprocal square root is
   ``floor((3 x 2^57 + 2^27 - 1 - X Y0^2) / 2^27)``, and ``H1`` is formed
   the same way.

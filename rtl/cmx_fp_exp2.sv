@@ -31,28 +31,28 @@ module cmx_fp_exp2
   localparam logic [C2Width-1:0] C2 = 30'h3D7F_7BFF;
   localparam logic [C3Width-1:0] C3 = 28'hE35_846C;
 
-  localparam int unsigned C1ProdWidth = C1Width + RemWidth;
-  localparam int unsigned C2ProdWidth = C2Width + RemWidth;
-  localparam int unsigned C3ProdWidth = C3Width + RemWidth;
-  localparam int unsigned Q3Width = C3ProdWidth - FracWidth;
-  localparam int unsigned Q2SumWidth = C2ProdWidth + 1;
-  localparam int unsigned Q2Width = Q2SumWidth - FracWidth;
-  localparam int unsigned Q1SumWidth = C1ProdWidth + 1;
-  localparam int unsigned Q1Width = Q1SumWidth - FracWidth;
+  // Each coefficient enters as the addend of the multiply before it, so
+  // floor((C3 R + C2 2^30) / 2^30) = C2 + Q3 needs no adder of its own.
+  localparam int unsigned C2Q3SumWidth = C2Width + FracWidth + 1;
+  localparam int unsigned C2Q3Width = C2Q3SumWidth - FracWidth;
+  localparam int unsigned C1Q2SumWidth = C1Width + FracWidth + 1;
+  localparam int unsigned C1Q2Width = C1Q2SumWidth - FracWidth;
+  localparam int unsigned Q1ProdWidth = C1Q2Width + RemWidth;
+  localparam int unsigned Q1Width = Q1ProdWidth - FracWidth;
 
   // round(2^(index / 64) 2^31)
   function automatic logic [TableWidth-1:0] exp2_table(input logic [IndexWidth-1:0] index);
     unique case (index)
-      6'd0: exp2_table = 32'h8000_0000;
-      6'd1: exp2_table = 32'h8164_D1F4;
-      6'd2: exp2_table = 32'h82CD_8699;
-      6'd3: exp2_table = 32'h843A_28C4;
-      6'd4: exp2_table = 32'h85AA_C368;
-      6'd5: exp2_table = 32'h871F_6197;
-      6'd6: exp2_table = 32'h8898_0E81;
-      6'd7: exp2_table = 32'h8A14_D575;
-      6'd8: exp2_table = 32'h8B95_C1E4;
-      6'd9: exp2_table = 32'h8D1A_DF5B;
+      6'd0:  exp2_table = 32'h8000_0000;
+      6'd1:  exp2_table = 32'h8164_D1F4;
+      6'd2:  exp2_table = 32'h82CD_8699;
+      6'd3:  exp2_table = 32'h843A_28C4;
+      6'd4:  exp2_table = 32'h85AA_C368;
+      6'd5:  exp2_table = 32'h871F_6197;
+      6'd6:  exp2_table = 32'h8898_0E81;
+      6'd7:  exp2_table = 32'h8A14_D575;
+      6'd8:  exp2_table = 32'h8B95_C1E4;
+      6'd9:  exp2_table = 32'h8D1A_DF5B;
       6'd10: exp2_table = 32'h8EA4_398B;
       6'd11: exp2_table = 32'h9031_DC43;
       6'd12: exp2_table = 32'h91C3_D374;
@@ -159,50 +159,22 @@ module cmx_fp_exp2
   end
 
   // ==========================================================================
-  // Stages 2 and 3: coefficient products and table
+  // Stages 2 and 3: C2 + Q3 = floor((C3 R + C2 2^30) / 2^30), and the table
   // ==========================================================================
-  logic [    Q3Width-1:0] q3;
-  logic [C2ProdWidth-1:0] c2_prod;
-  logic [C1ProdWidth-1:0] c1_prod;
+  logic [C2Q3Width-1:0] c2_q3;
 
   cmx_fp_imul #(
       .AWidth  (C3Width),
       .BWidth  (RemWidth),
       .Slices  (2),
-      .OutWidth(C3ProdWidth),
+      .OutWidth(C2Q3SumWidth),
       .Drop    (FracWidth)
-  ) u_q3 (
+  ) u_c2_q3 (
       .clk   (clk),
       .a     (C3),
       .b     (s1_rem),
-      .addend('0),
-      .result(q3)
-  );
-
-  cmx_fp_imul #(
-      .AWidth  (C2Width),
-      .BWidth  (RemWidth),
-      .Slices  (2),
-      .OutWidth(C2ProdWidth)
-  ) u_c2_prod (
-      .clk   (clk),
-      .a     (C2),
-      .b     (s1_rem),
-      .addend('0),
-      .result(c2_prod)
-  );
-
-  cmx_fp_imul #(
-      .AWidth  (C1Width),
-      .BWidth  (RemWidth),
-      .Slices  (2),
-      .OutWidth(C1ProdWidth)
-  ) u_c1_prod (
-      .clk   (clk),
-      .a     (C1),
-      .b     (s1_rem),
-      .addend('0),
-      .result(c1_prod)
+      .addend(C2Q3SumWidth'(C2) << FracWidth),
+      .result(c2_q3)
   );
 
   // Side data of stages 2 to 9, index 0 holding the stage 2 copy
@@ -233,47 +205,40 @@ module cmx_fp_exp2
   end
 
   // ==========================================================================
-  // Stages 4 and 5: Q2 = floor((C2 R + Q3 R) / 2^30)
+  // Stages 4 and 5: C1 + Q2 = floor(((C2 + Q3) R + C1 2^30) / 2^30)
   // ==========================================================================
-  logic [Q2Width-1:0] q2;
+  logic [C1Q2Width-1:0] c1_q2;
 
   cmx_fp_imul #(
-      .AWidth  (Q3Width),
+      .AWidth  (C2Q3Width),
       .BWidth  (RemWidth),
       .Slices  (2),
-      .OutWidth(Q2SumWidth),
+      .OutWidth(C1Q2SumWidth),
       .Drop    (FracWidth)
-  ) u_q2 (
+  ) u_c1_q2 (
       .clk   (clk),
-      .a     (q3),
+      .a     (c2_q3),
       .b     (side_rem[1]),
-      .addend(Q2SumWidth'(c2_prod)),
-      .result(q2)
+      .addend(C1Q2SumWidth'(C1) << FracWidth),
+      .result(c1_q2)
   );
 
-  logic [C1ProdWidth-1:0] c1_prod_q[2];
-
-  always_ff @(posedge clk) begin
-    c1_prod_q[0] <= c1_prod;
-    c1_prod_q[1] <= c1_prod_q[0];
-  end
-
   // ==========================================================================
-  // Stages 6 and 7: Q1 = floor((C1 R + Q2 R) / 2^30)
+  // Stages 6 and 7: Q1 = floor((C1 + Q2) R / 2^30)
   // ==========================================================================
   logic [Q1Width-1:0] q1;
 
   cmx_fp_imul #(
-      .AWidth  (Q2Width),
+      .AWidth  (C1Q2Width),
       .BWidth  (RemWidth),
       .Slices  (2),
-      .OutWidth(Q1SumWidth),
+      .OutWidth(Q1ProdWidth),
       .Drop    (FracWidth)
   ) u_q1 (
       .clk   (clk),
-      .a     (q2),
+      .a     (c1_q2),
       .b     (side_rem[3]),
-      .addend(Q1SumWidth'(c1_prod_q[1])),
+      .addend('0),
       .result(q1)
   );
 
