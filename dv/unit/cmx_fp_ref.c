@@ -327,7 +327,6 @@ uint32_t cmx_fp_ref_encode(int fmt, uint64_t value_bits, int *saturated) {
   format_limits(fmt, &fraction_bits, &min_exp, &largest);
   int width = fmt == FMT_FP32 ? 32 : fmt == FMT_BF16 ? 16 : 8;
   uint32_t sign_bit = (uint32_t)v.sign << (width - 1);
-  int exp_bits = fmt == FMT_E4M3 ? 4 : 8;
   int bias = fmt == FMT_E4M3 ? 7 : 127;
   *saturated = 0;
 
@@ -359,7 +358,6 @@ uint32_t cmx_fp_ref_encode(int fmt, uint64_t value_bits, int *saturated) {
                                    ldexpl(1.0L, fraction_bits));
     code = ((uint32_t)(exponent - 1 + bias) << fraction_bits) | fraction;
   }
-  (void)exp_bits;
   return sign_bit | code;
 }
 
