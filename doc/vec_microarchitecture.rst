@@ -601,4 +601,6 @@ following table.
 
 A separate C run of the reference over every fraction of exp2 (2^30
 values) and every significand of the reciprocal and reciprocal square
-root gave worst errors of 0.515, 0.511 and 0.505 ULP.
+root gave worst errors of 0.515, 0.511 and 0.505 ULP. The ``+exhaustive``
+runs of the reciprocal and reciprocal square root benches (2^23 and 2^24
+inputs) have passed, but they are not part of ``make test``.
