@@ -131,8 +131,8 @@ module cmx_vec_out
   // Element kinds
   // ==========================================================================
   // An element is kept below the row's kept length. A NaN row writes NaN at
-  // every kept element; SOFTMAX writes zero at an element without weight
-  // and at every element of a row without weight.
+  // every kept element. SOFTMAX writes zero at an element without weight and
+  // at every element of a row without weight.
   logic [VecSliceIdxWidth+3:0] first_element;
   logic [  RemainingWidth-1:0] remaining;
   logic                        marker;
