@@ -103,10 +103,16 @@ module cmx_vec_rowmath
   cmx_vf_t              s1_q;
   cmx_vf_t              s2_q;
 
+  // A SOFTMAX row leaves at the reciprocal and is not carried further
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_q <= '0;
-    else if (flush) valid_q <= '0;
-    else valid_q <= {valid_q[OutStage-1:0], sums_valid};
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (flush) begin
+      valid_q <= '0;
+    end else begin
+      valid_q                <= {valid_q[OutStage-1:0], sums_valid};
+      valid_q[InvSumStage+1] <= valid_q[InvSumStage] && !softmax;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -141,13 +147,13 @@ module cmx_vec_rowmath
 
   // x0 and K wait for the means
   cmx_vf_t x0_q[MeanInStage+1];
-  cmx_vf_t k_q [  MeanStage+1];
+  cmx_vf_t k_q [InvSumStage+1];
 
   always_ff @(posedge clk) begin
     x0_q[0] <= sums.x0;
     k_q[0]  <= sums.k;
     for (int s = 1; s <= MeanInStage; s++) x0_q[s] <= x0_q[s-1];
-    for (int s = 1; s <= MeanStage; s++) k_q[s] <= k_q[s-1];
+    for (int s = 1; s <= InvSumStage; s++) k_q[s] <= k_q[s-1];
   end
 
   // mean = x0 + m1 and q = m1^2
@@ -219,38 +225,49 @@ module cmx_vec_rowmath
   // ==========================================================================
   // Row statistics
   // ==========================================================================
-  localparam int unsigned ALine = OutStage - MeanStage;
-  localparam int unsigned BLine = OutStage - InvSumStage;
+  // SOFTMAX rows need only the reciprocal and leave at its output. The
+  // norms leave after the reciprocal square root. The opcode is fixed for a
+  // command, so rows still leave in order.
+  localparam int unsigned MeanLine = OutStage - MeanStage;
 
-  cmx_vf_t        a_q       [ALine];
-  cmx_vf_t        b_q       [BLine];
+  cmx_vf_t        mean_q    [MeanLine];
   cmx_vec_stats_t row_stats;
+  logic           push;
 
   always_ff @(posedge clk) begin
-    a_q[0] <= softmax ? k_q[MeanStage] : rmsnorm ? VfZero : mean;
-    b_q[0] <= recip_out;
-    for (int s = 1; s < ALine; s++) a_q[s] <= a_q[s-1];
-    for (int s = 1; s < BLine; s++) b_q[s] <= b_q[s-1];
+    mean_q[0] <= rmsnorm ? VfZero : mean;
+    for (int s = 1; s < MeanLine; s++) mean_q[s] <= mean_q[s-1];
   end
 
-  assign row_stats = '{
+  always_comb begin
+    if (softmax) begin
+      push = valid_q[InvSumStage];
+      row_stats = '{
+          err: err_q[InvSumStage],
+          nan_row: nan_q[InvSumStage],
+          empty: empty_q[InvSumStage],
+          a: k_q[InvSumStage],
+          b: recip_out
+      };
+    end else begin
+      push = valid_q[OutStage];
+      row_stats = '{
           err: err_q[OutStage],
           nan_row: nan_q[OutStage],
           empty: empty_q[OutStage],
-          a: a_q[ALine-1],
-          b: softmax ? b_q[BLine-1] : root
+          a: mean_q[MeanLine-1],
+          b: root
       };
+    end
+  end
 
   // ==========================================================================
   // Statistics FIFO
   // ==========================================================================
-  logic                 push;
   logic                 push_ready;
   logic                 fifo_empty;
   logic                 fifo_full;
   logic [SlotWidth-1:0] fifo_count;
-
-  assign push = valid_q[OutStage];
 
   // Register-file macros: 64 rows of 71 bits pass the flop limit
   cmx_ram_fifo #(
@@ -287,8 +304,7 @@ module cmx_vec_rowmath
   // ==========================================================================
 `ifndef SYNTHESIS
   initial
-    assert (MeanStage <= OutStage && InvSumStage <= OutStage && M2Delay >= 1 && ALine >= 1 &&
-            BLine >= 1)
+    assert (MeanStage < OutStage && InvSumStage <= OutStage && M2Delay >= 1)
     else $fatal(1, "cmx_vec_rowmath: arithmetic latencies do not fit the pipeline");
 
   assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready)
