@@ -294,29 +294,29 @@ input register.
      - ``e = exp2(t - K)``
      - Delay
      - Delay
-   * - 13
+   * - 17
      - ``cmx_fp_mul``
      - ``e invS``
      - ``v = u r``
      - ``v = x r``
-   * - 16
+   * - 20
      - ``cmx_fp_mul``
      - ``y 1``
      - ``w = v gamma``
      - ``y = v gamma``
-   * - 19
+   * - 23
      - ``cmx_fp_add``
      - ``y + (-0)``
      - ``y = w + beta``
      - ``y + (-0)``
-   * - 23
+   * - 27
      - Result register
      - Kind applied
      - Kind applied
      - Kind applied
 
 The cycles follow from the latency constants of ``cmx_vec_pkg``
-(``OutOffsetStage`` to ``OutLaneLatency``), so the lane output is valid 24
+(``OutOffsetStage`` to ``OutLaneLatency``), so the lane output is valid 28
 cycles after its input register. The statistics values, the kind bits and
 the slice control travel beside the lanes in one shared track. The
 operands ``-a`` and ``b`` of the statistics are presented from that track
@@ -331,10 +331,12 @@ Unpack B releases a slice only while ``emit_allow`` is high. A slice holds
 a credit from that cycle until the writer pops it from the output buffer,
 and ``emit_allow`` is registered from the count of credits held after the
 current cycle's issue and pop. At one slice per cycle a slice is held for
-26 cycles: the lane input register, the 24 lane cycles and the cycle in
+30 cycles: the lane input register, the 28 lane cycles and the cycle in
 which the buffer presents it. The buffer depth ``out_depth`` (32) therefore
 keeps unpack B issuing every cycle while the writer pops every cycle, and
-the lanes never hold a result that the buffer cannot take. When the write
+the lanes never hold a result that the buffer cannot take. The margin is
+two slices, so a lane that grows by more than two cycles needs a deeper
+buffer, which ``cmx_vec_out`` checks at elaboration. When the write
 port stalls, the buffer fills and issue stops, without any stall inside
 the lanes.
 
@@ -363,12 +365,12 @@ from the first errored beat to the next ``cmd_start`` or ``flush``. The
 load completes before the output pass of row 0 starts, so a RAM is never
 written and read in the same cycle.
 
-``cmx_vec_out`` reads gamma word ``j / 16`` of a slice in cycle 12 of the
-track and beta in cycle 15. The words are registered beside the RAMs
+``cmx_vec_out`` reads gamma word ``j / 16`` of a slice in cycle 16 of the
+track and beta in cycle 19. The words are registered beside the RAMs
 (``VecParamReadLatency`` of 2 cycles) and once more in ``cmx_vec_out``,
 where the lanes of an FP32 slice take the upper or lower eight channels,
-so the decoded values meet the gamma multiply at cycle 16 and the beta add
-at cycle 19.
+so the decoded values meet the gamma multiply at cycle 20 and the beta add
+at cycle 23.
 
 4.4 Writer
 ----------
@@ -606,4 +608,6 @@ following table.
 
 A separate C run of the reference over every fraction of exp2 (2^30
 values) and every significand of the reciprocal and reciprocal square
-root gave worst errors of 0.515, 0.511 and 0.505 ULP.
+root gave worst errors of 0.515, 0.511 and 0.505 ULP. The ``+exhaustive``
+runs of the reciprocal and reciprocal square root benches (2^23 and 2^24
+inputs) have passed, but they are not part of ``make test``.
