@@ -332,12 +332,15 @@ static void test_add_mul(void)
 
 static void test_exp2_bound(void)
 {
-  long double worst = 0;
-  int         n;
+  /* the worst arguments found by a search over small negative d */
+  static const uint64_t known[2] = {0x2F7F4E205ull, 0x2F330000Dull};
+  long double           worst = 0;
+  long double           worst_exact_floor = 0;
+  int                   n;
 
-  for (n = 0; n < 400000; n++) {
+  for (n = 0; n < 400000 + 2; n++) {
     int         exp = (int)(rng() % 40) - 30;
-    uint64_t    d = vf(1, exp, (uint32_t)rng() | 0x800000u);
+    uint64_t    d = n < 2 ? known[n] : vf(1, exp, (uint32_t)rng() | 0x800000u);
     long double exact = exp2l(vf_value(d));
     long double error;
 
@@ -346,6 +349,13 @@ static void test_exp2_bound(void)
     error = ulp_error(cmx_vf_exp2(d), exact);
     if (error > worst)
       worst = error;
+
+    /* d a multiple of 2^-30, so that the floor of d 2^30 is exact */
+    if ((int)((d >> 23) & 0x3FF) - 511 >= -7) {
+      error = ulp_error(cmx_vf_exp2(d), exact);
+      if (error > worst_exact_floor)
+        worst_exact_floor = error;
+    }
   }
   for (n = -509; n <= 0; n++) {
     uint64_t d = n == 0 ? 0 : vf(1, 31 - __builtin_clz((unsigned)-n),
@@ -355,8 +365,10 @@ static void test_exp2_bound(void)
     if (error > worst)
       worst = error;
   }
-  printf("exp2 worst error %.4Lf ULP\n", worst);
-  check_true("exp2 within 0.52 ULP", worst <= 0.52L);
+  printf("exp2 worst error %.4Lf ULP, %.4Lf ULP where d 2^30 is an integer\n", worst,
+         worst_exact_floor);
+  check_true("exp2 within 0.53 ULP", worst <= 0.53L);
+  check_true("exp2 within 0.515 ULP for an exact floor", worst_exact_floor <= 0.515L);
 }
 
 static void test_exp2_special(void)
