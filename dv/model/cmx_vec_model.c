@@ -818,7 +818,8 @@ static void acc_add(acc_t *acc, vf_t v)
     rise  = k_new - acc->k > RISE_LIMIT ? RISE_LIMIT : k_new - acc->k;
   }
   shift = v.exp - 23 + ACC_FRACTION - k_new;
-  term  = shift >= 0 ? (i128)v.sig << shift : (-shift >= 64 ? 0 : (i128)((uint64_t)v.sig >> -shift));
+  term  = shift >= 0 ? (i128)v.sig << shift
+                     : (-shift >= 64 ? 0 : (i128)((uint64_t)v.sig >> -shift));
   if (v.sign)
     term = -term;
   acc->a     = floor_shift(acc->a, rise) + term;

@@ -296,7 +296,9 @@ def check_command(record):
     must_zero = (~kept | zero) & ~nan_mask
     not_zero = must_zero & (y_bits != 0)
     for row, col in list(zip(*np.nonzero(not_zero)))[:MAX_PROBLEMS]:
-        problems.append(f"row {row} element {col}: expected +0, seen bits {int(y_bits[row, col]):#x}")
+        problems.append(
+            f"row {row} element {col}: expected +0, seen bits {int(y_bits[row, col]):#x}"
+        )
 
     # bounded elements
     checked = ~nan_mask & ~must_zero
