@@ -57,7 +57,8 @@ def decode_values(raw, fmt, flush):
     zero when flush is set (FP32 and BF16 inputs)."""
     if fmt == FMT_FP32:
         bits = np.frombuffer(raw, dtype="<u4")
-        values = bits.view(np.float32).astype(np.float64)
+        with np.errstate(invalid="ignore"):
+            values = bits.view(np.float32).astype(np.float64)
         subnormal = (((bits >> 23) & 0xFF) == 0) & ((bits & 0x7FFFFF) != 0)
     elif fmt == FMT_BF16:
         bits = np.frombuffer(raw, dtype="<u2")
