@@ -689,8 +689,10 @@ output format at y* (its subnormal spacing below the smallest normal) and
    * - Opcode
      - ``|y - y*|`` is at most
    * - SOFTMAX
-     - ``ulp(y*) / 2 + y* (16 u + 2 u ln2 (|t_j| + |T|)) + 2^-60``, where
-       ``T`` is the largest |t| over the kept elements of the row
+     - ``ulp(y*) / 2 + y* (16 u + 2^(2 u (|t_j| + T)) - 1) + 2^-60``,
+       where ``T`` is the largest |t| over the kept elements of the row. The
+       exponential term is needed because rounding t moves the weight by a
+       factor, which is not small once ``u |t|`` is not.
    * - LAYERNORM
      - ``ulp(y*) / 2 + |gamma_j| r* (16 u (|x_j - mean*| + |mean*| + D) (1 +
        M / (var* + eps))) + 4 u |beta_j|``, with ``r* = 1 / sqrt(var* +

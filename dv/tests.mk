@@ -93,7 +93,7 @@ TB_ARGS_gemm_rand.3  := +latency=1
 # Known failures still run and are reported, but do not fail the target.
 # Each entry is DIR/TEST, for example dim8/gemm_stall.2, with its reason in
 # the known-issues list.
-KNOWN_FAIL ?= tb/model/vec_wide
+KNOWN_FAIL ?=
 
 UNIT_TESTS := tb_cmx_pe_drain tb_cmx_pe_array tb_cmx_post_lane tb_cmx_ram_fifo tb_cmx_csr_table
 

@@ -185,7 +185,11 @@ def softmax_reference(d, x, kept):
     t_big = np.where(finite, np.abs(t), 0.0).max(axis=1, keepdims=True)
     spread = np.where(finite, np.abs(t), 0.0) + t_big
     fmt = FORMATS[d["out_fmt"]]
-    bound = fmt.ulp(y_exact) / 2 + y_exact * (16 * U + 2 * U * math.log(2) * spread) + 2.0**-60
+    with np.errstate(over="ignore"):
+        growth = np.expm1(2 * U * spread * math.log(2))
+    with np.errstate(invalid="ignore"):
+        relative = np.where(y_exact > 0, y_exact * (16 * U + growth), 0.0)
+    bound = fmt.ulp(y_exact) / 2 + relative + 2.0**-60
     zero = ~finite
     return y_exact, bound, zero, nan_rows
 
