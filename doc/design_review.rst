@@ -289,3 +289,68 @@ The faults found are listed in the following table.
      - Fixed. ``make gls`` ran with the models on the netlist of revision
        ebf46d9 and passed, and both documents give that run.
      - ``make gls``
+
+
+5 Findings of the vector unit plan review
+=========================================
+
+The vector unit plan was worked through by a reviewer who had no part in
+it, with the requirements and the plan only. Four faults were shown with a
+failing case, and the plan was fixed before the specification and the RTL
+were written. The faults are listed in the following table, with the tests
+of ``make test`` that cover them.
+
+.. list-table:: Findings of the vector unit plan review
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - E4M3 input overran read port A. SOFTMAX with E4M3 input on a
+       stall-free port with a 4-cycle read: 32 reads issued in 32 cycles
+       and their responses arrived one per cycle, but the unpack takes an
+       E4M3 beat over two cycles and responses have no ready, so half the
+       beats were lost and K and S were wrong with no error.
+     - high
+     - Both read ports have a 32-beat response FIFO, and a read credit
+       returns when its response leaves the FIFO.
+     - ``vec_e4m3_fast`` (bit-exact with the model at a read latency of 1)
+   * - V2
+     - A 16-row statistics FIFO could not keep short rows streaming. With
+       4,096 rows of L = 16 a slot is held for two read round trips and the
+       row-end latency (about 45 cycles), so 16 slots gave at most 16 rows
+       per 45 cycles.
+     - medium
+     - The FIFO holds 64 rows, a slot is taken at the first statistics read
+       and freed when the output pass takes the statistics, and row math
+       accepts one row per cycle.
+     - ``vec_rate_short``, ``vec_rate_short_stall`` (rate reported), and
+       ``vec_rate_mid`` for the L = 256 target
+   * - V3
+     - FP32 intermediates overflowed or flushed for legal finite inputs.
+       x = -1.5 x 2^127 with c = log2 e rounded t to -inf and wrote zeros
+       instead of 1/L, RMSNORM of 2^70 overflowed the sum of squares, and
+       RMSNORM of 2^-70 with eps = 0 flushed to r = infinity. A negative c
+       swapped which infinity has weight zero.
+     - medium
+     - Everything after the decode is carried in an internal float with the
+       FP32 significand and a 10-bit exponent, with no flush to zero, and
+       infinities are classified by the sign of t.
+     - ``vec_specials``, ``vec_nan_edges``, with every result also checked
+       in float64 by ``dv/py/check_vec.py``
+   * - V4
+     - A partly written last row let the command retire before its writes
+       landed. R = 1, L = 4,096, a read error on input beat 255 in the
+       output pass: beat 255 was dropped and the row counted as suppressed
+       while earlier beats were still in the lanes, so the status, the head
+       and ``CMD_DONE`` came first, the next command could read a stale Y,
+       and an abort could reach ``ABORT_DONE`` before the last write.
+     - medium
+     - A row is done only when every output beat of it has been accepted or
+       dropped, the command retires on its last row done, and an assertion
+       checks that no write follows retirement.
+     - ``vec_error_then_read``, ``vec_error_then_abort``
