@@ -30,9 +30,12 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
 BIND_SRC := $(wildcard dv/bind/*.sv)
-TB_SRC := dv/tb/tb_cmx_if.sv dv/tb/tb_cmx_pkg.sv dv/tb/tb_spad_rd.sv \
+TB_COMMON_SRC := dv/tb/tb_cmx_if.sv dv/tb/tb_common_pkg.sv
+TB_COMMON_INC := dv/tb/cmx_spad_dpi.svh dv/tb/tb_ring_env.svh
+TB_SRC := $(TB_COMMON_SRC) dv/tb/tb_cmx_pkg.sv dv/tb/tb_spad_rd.sv \
           dv/tb/tb_spad_wr.sv dv/tb/tb_checks.sv dv/tb/tb_coverage.sv dv/tb/tb_top.sv
-TB_INC := dv/tb/cmx_dpi.svh dv/tb/tb_env.svh $(wildcard dv/tests/*.svh)
+TB_INC := $(TB_COMMON_INC) dv/tb/cmx_dpi.svh dv/tb/tb_env.svh \
+          $(filter-out dv/tests/tests_vec_%,$(wildcard dv/tests/*.svh))
 MODEL  := dv/model/cmx_spad.c dv/model/cmx_model.c dv/model/cmx_vec_model.c
 MODEL_H := dv/model/cmx_spad.h dv/model/cmx_model.h dv/model/cmx_vec_model.h
 
@@ -216,6 +219,79 @@ $(BUILD)/dim32/results/%.res: $(BUILD)/dim32/Vtb_top tb-force
 	$(call tb_run,dim32,$(BUILD)/dim32/Vtb_top)
 
 # ----------------------------------------------------------------------------
+# Vector unit top level
+# ----------------------------------------------------------------------------
+# One model of tb_vec_top serves every vector test. A bind file whose target
+# module is not in the design binds nothing, so every bind file is read.
+VEC_RTL_F    := rtl/cmx_vec.f
+VEC_RTL_SRC  := $(shell cat $(VEC_RTL_F) 2>/dev/null)
+VEC_BIND_SRC := $(BIND_SRC)
+VEC_TB_SRC := $(TB_COMMON_SRC) dv/tb/tb_vec_pkg.sv dv/tb/tb_spad_rd.sv dv/tb/tb_spad_wr.sv \
+              dv/tb/tb_checks.sv dv/tb/tb_vec_top.sv
+VEC_TB_INC := $(TB_COMMON_INC) dv/tb/cmx_vec_dpi.svh dv/tb/tb_vec_env.svh \
+              $(wildcard dv/tests/tests_vec_*.svh)
+
+# The rate runs come first, as they are the longest
+TESTS_VEC := vec_rate_norm vec_rate_norm_stall vec_rate_long vec_rate_long_stall \
+             vec_rate_mid vec_rate_mid_stall vec_rate_short vec_rate_short_stall \
+             vec_regs vec_ops vec_formats vec_rand.1 vec_rand.2 vec_rand.3 \
+             vec_rand_stall.1 vec_rand_stall.2 vec_rand_stall.3 vec_len_one vec_len_max \
+             vec_inplace vec_backpressure vec_irq vec_counters vec_e4m3_fast vec_specials \
+             vec_nan_edges vec_masks vec_read_errors vec_causal_errors vec_error_then_read \
+             vec_error_then_abort vec_abort_points vec_abort_traffic.1 vec_abort_traffic.2 \
+             vec_reset.1 vec_reset.2 vec_strays vec_validation vec_desc_budget
+
+TB_ARGS_vec_rand.2 := +latency=1
+TB_ARGS_vec_rand.3 := +latency=13
+
+RES_VEC := $(addprefix $(BUILD)/vec/results/,$(addsuffix .res,$(TESTS_VEC)))
+
+.PHONY: test-vec
+.PRECIOUS: $(BUILD)/vec/Vtb_vec_top
+
+test: $(RES_VEC)
+
+test-vec: $(RES_VEC)
+	$(call tb_summary,$(filter %.res,$^))
+
+$(BUILD)/vec/Vtb_vec_top: $(VEC_RTL_F) $(VEC_RTL_SRC) $(VEC_BIND_SRC) $(VEC_TB_SRC) $(VEC_TB_INC) \
+                          $(MODEL) $(MODEL_H) dv/coverage.vlt
+	@mkdir -p $(@D)
+	@echo "build tb_vec_top"
+	@$(VERILATOR) $(TB_VFLAGS) --top-module tb_vec_top --Mdir $(@D)/obj \
+	  -o $(CURDIR)/$@ $(VEC_RTL_SRC) $(VEC_BIND_SRC) $(VEC_TB_SRC) $(MODEL) > $(@D)/build.log 2>&1 || \
+	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
+
+# A run passes when the simulation prints PASS and check_vec.py finds every
+# declared command within the bounds in its trace.
+define tb_vec_run
+	@mkdir -p $(@D)
+	@stem=$*; name=$${stem%%.*}; seed=$${stem#*.}; [ "$$seed" = "$$stem" ] && seed=1; \
+	dir=$(@D); log=$$dir/$$stem.log; trace=$$dir/$$stem.trace; \
+	rm -f $$trace $$dir/$$stem.dat; \
+	rc=0; timeout $(TB_TIMEOUT) $(1) +test=$$name +seed=$$seed +verilator+seed+$$seed $(TB_INIT) \
+	  +trace=$$trace +verilator+coverage+file+$$dir/$$stem.dat $(TB_ARGS_$*) > $$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 124 ]; then \
+	  result="FAIL vec/$$stem: stopped by the wall-clock limit, no result"; \
+	elif grep -q "^PASS " $$log && [ $$rc -eq 0 ]; then \
+	  check=$$($(PYTHON) dv/py/check_vec.py $$trace 2>&1 | tail -n 1) || true; \
+	  if echo "$$check" | grep -Eq '^[0-9]+ passed, 0 failed'; then \
+	    run=$$(grep -m1 '^PASS ' $$log | sed 's/^PASS [^ ]* //'); \
+	    result="PASS vec/$$stem ($$run, numpy $$check)"; \
+	  else \
+	    result="FAIL vec/$$stem: NumPy check: $$check"; \
+	  fi; \
+	else \
+	  why=$$(grep -m1 -E '^ERROR|^FAIL|%Error' $$log || echo "exit code $$rc"); \
+	  result="FAIL vec/$$stem: $$why"; \
+	fi; \
+	echo "$$result" > $@; echo "$$result"
+endef
+
+$(BUILD)/vec/results/%.res: $(BUILD)/vec/Vtb_vec_top tb-force
+	$(call tb_vec_run,$(BUILD)/vec/Vtb_vec_top)
+
+# ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
 UNIT_INC := $(wildcard dv/unit/*.svh)
@@ -379,3 +455,4 @@ coverage:
 	  { tail -n 20 $(BUILD)/coverage/merge.log; exit 1; }
 	@$(PYTHON) scripts/coverage_report.py --waivers dv/coverage_waivers.txt $(COV_DAT) | \
 	  tee $(BUILD)/coverage/report.txt
+	@echo "coverage: the vector unit is not yet measured" | tee -a $(BUILD)/coverage/report.txt

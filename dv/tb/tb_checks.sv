@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_checks.sv : port protocol assertions for cmx_top
+// tb_checks.sv : scratchpad and AXI4-Lite port assertions
 // ============================================================================
 module tb_checks
   import cmx_pkg::*;

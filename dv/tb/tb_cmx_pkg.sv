@@ -3,21 +3,13 @@
 // ============================================================================
 package tb_cmx_pkg;
   import cmx_pkg::*;
+  import tb_common_pkg::*;
 
   `include "cmx_dpi.svh"
-
-  typedef logic [BeatBits-1:0] beat_t;
-
-  localparam int unsigned SpadBeats = 65536;
-  localparam int unsigned RingSlots = 64;
 
   // ==========================================================================
   // Arithmetic
   // ==========================================================================
-  function automatic longint ceil_div(input longint value, input longint divisor);
-    return (value + divisor - 1) / divisor;
-  endfunction
-
   function automatic int unsigned out_bytes(input int unsigned out_fmt);
     case (out_fmt)
       OUT_I8, OUT_E4M3: return 1;
@@ -100,28 +92,6 @@ package tb_cmx_pkg;
     if (draw < nan_per_mille + sub_per_mille) return {1'($urandom), 4'h0, 3'($urandom_range(7, 1))};
     do value = 8'($urandom); while (value[6:0] == 7'h7F);
     return value;
-  endfunction
-
-  function automatic beat_t random_beat();
-    beat_t value;
-    for (int w = 0; w < BeatBits / 32; w++) value[32*w+:32] = $urandom;
-    return value;
-  endfunction
-
-  function automatic string code_name(input int code);
-    case (code)
-      ST_OK: return "OK";
-      ST_READ_ERROR: return "READ_ERROR";
-      ST_DESC_READ_ERROR: return "DESC_READ_ERROR";
-      ST_ABORTED: return "ABORTED";
-      ST_BAD_OPCODE: return "BAD_OPCODE";
-      ST_BAD_FORMAT: return "BAD_FORMAT";
-      ST_BAD_RESERVED: return "BAD_RESERVED";
-      ST_BAD_DIM: return "BAD_DIM";
-      ST_BAD_REGION: return "BAD_REGION";
-      ST_BAD_OVERLAP: return "BAD_OVERLAP";
-      default: return $sformatf("0x%02x", code);
-    endcase
   endfunction
 
   `include "tb_env.svh"

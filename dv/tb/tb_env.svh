@@ -1,467 +1,9 @@
 // ============================================================================
-// tb_env.svh : top-level test environment and command scoreboard
+// tb_env.svh : matrix engine test environment and command scoreboard
 // ============================================================================
 class tb_env #(
     parameter int unsigned Dim = 8
-);
-
-  localparam logic [1:0] RespLost = 2'b11;
-  localparam int unsigned MaxOpen = 32;
-
-  virtual tb_cmx_if vif;
-
-  // ==========================================================================
-  // Run settings and failure reporting
-  // ==========================================================================
-  string            test_name;
-  int unsigned      seed;
-  longint unsigned  max_cycles;
-  string            trace_path;
-  int unsigned      error_count;
-  string            result_note;
-  bit               test_done;
-
-  function automatic void fail(input string message);
-    error_count++;
-    if (error_count <= 40) $display("ERROR cycle %0d: %s", vif.cycle, message);
-  endfunction
-
-
-  // ==========================================================================
-  // AXI4-Lite driver
-  // ==========================================================================
-  int unsigned axil_gap_max;
-  int unsigned axil_ready_gap_max;
-
-  // Ticket locks keep the channels fair between the tracker and the tests
-  int unsigned wr_ticket_next;
-  int unsigned wr_ticket_serving;
-  int unsigned rd_ticket_next;
-  int unsigned rd_ticket_serving;
-
-  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
-                            output logic [1:0] resp, output longint unsigned taken,
-                            input int gap = -1);
-    int unsigned ticket;
-    int unsigned idle;
-    int unsigned hold;
-    bit          accepted;
-    bit          finished;
-
-    ticket = wr_ticket_next++;
-    while (wr_ticket_serving != ticket) @(posedge vif.clk);
-    idle = (gap >= 0) ? gap : $urandom_range(axil_gap_max, 0);
-    repeat (idle) @(posedge vif.clk);
-
-    // w_strb is ignored by the slave, so it is sometimes driven at random
-    vif.aw_addr  <= addr;
-    vif.w_data   <= data;
-    vif.w_strb   <= ($urandom_range(3, 0) == 0) ? 4'($urandom) : 4'hF;
-    vif.aw_valid <= 1'b1;
-    vif.w_valid  <= 1'b1;
-    vif.b_ready  <= 1'b1;
-    resp     = RespLost;
-    taken    = 0;
-    hold     = 0;
-    accepted = 0;
-    finished = 0;
-    while (!finished) begin
-      @(posedge vif.clk);
-      if (!vif.rst_n) begin
-        finished = 1;
-      end else if (!accepted) begin
-        if (vif.axil_rsp.aw_ready && vif.axil_rsp.w_ready) begin
-          accepted = 1;
-          taken    = vif.cycle;
-          vif.aw_valid <= 1'b0;
-          vif.w_valid  <= 1'b0;
-          note_write_taken(addr, data);
-          if (axil_ready_gap_max != 0) hold = $urandom_range(axil_ready_gap_max, 0);
-          if (hold != 0) vif.b_ready <= 1'b0;
-        end
-      end else if (hold != 0) begin
-        hold--;
-        if (hold == 0) vif.b_ready <= 1'b1;
-      end else if (vif.axil_rsp.b_valid) begin
-        resp     = vif.axil_rsp.b_resp;
-        finished = 1;
-      end
-    end
-    vif.aw_valid <= 1'b0;
-    vif.w_valid  <= 1'b0;
-    vif.b_ready  <= 1'b0;
-    wr_ticket_serving++;
-  endtask
-
-  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
-                           output logic [1:0] resp, output longint unsigned taken,
-                           input int gap = -1);
-    int unsigned ticket;
-    int unsigned idle;
-    int unsigned hold;
-    bit          accepted;
-    bit          finished;
-
-    ticket = rd_ticket_next++;
-    while (rd_ticket_serving != ticket) @(posedge vif.clk);
-    idle = (gap >= 0) ? gap : $urandom_range(axil_gap_max, 0);
-    repeat (idle) @(posedge vif.clk);
-
-    vif.ar_addr  <= addr;
-    vif.ar_valid <= 1'b1;
-    vif.r_ready  <= 1'b1;
-    resp     = RespLost;
-    data     = '0;
-    taken    = 0;
-    hold     = 0;
-    accepted = 0;
-    finished = 0;
-    while (!finished) begin
-      @(posedge vif.clk);
-      if (!vif.rst_n) begin
-        finished = 1;
-      end else if (!accepted) begin
-        if (vif.axil_rsp.ar_ready) begin
-          accepted = 1;
-          taken    = vif.cycle;
-          vif.ar_valid <= 1'b0;
-          if (axil_ready_gap_max != 0) hold = $urandom_range(axil_ready_gap_max, 0);
-          if (hold != 0) vif.r_ready <= 1'b0;
-        end
-      end else if (hold != 0) begin
-        hold--;
-        if (hold == 0) vif.r_ready <= 1'b1;
-      end else if (vif.axil_rsp.r_valid) begin
-        data     = vif.axil_rsp.r_data;
-        resp     = vif.axil_rsp.r_resp;
-        finished = 1;
-      end
-    end
-    vif.ar_valid <= 1'b0;
-    vif.r_ready  <= 1'b0;
-    rd_ticket_serving++;
-  endtask
-
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data, input int gap = -1);
-    logic            [1:0] resp;
-    longint unsigned       taken;
-    axil_write(addr, data, resp, taken, gap);
-    if (resp != AxiRespOkay) fail($sformatf("write 0x%03x answered %0d", addr, resp));
-  endtask
-
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data, input int gap = -1);
-    logic            [1:0] resp;
-    longint unsigned       taken;
-    axil_read(addr, data, resp, taken, gap);
-    if (resp != AxiRespOkay) fail($sformatf("read 0x%03x answered %0d", addr, resp));
-  endtask
-
-  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected,
-                            input logic [31:0] mask = '1);
-    logic [31:0] value;
-    reg_read(addr, value);
-    if ((value & mask) != (expected & mask))
-      fail(
-          $sformatf(
-          "register 0x%03x reads 0x%08x, expected 0x%08x (mask 0x%08x)", addr, value, expected, mask
-          ));
-  endtask
-
-  // ==========================================================================
-  // Software view of the engine
-  // ==========================================================================
-  logic [15:0] ring_base;
-  logic [ 6:0] sw_tail;
-  logic [ 6:0] staged_tail;
-  bit          abort_quiet;
-  bit          ring_only;
-  bit          abort_allowed;
-
-  // Requests may resume from the cycle after an ENABLE write is taken
-  function automatic void note_write_taken(input logic [11:0] addr, input logic [31:0] data);
-    if (addr == RegCtrl && !data[CtrlAbortBit] && data[CtrlEnableBit]) abort_quiet = 0;
-  endfunction
-
-  // ==========================================================================
-  // Command tracking
-  // ==========================================================================
-  logic            [  6:0] head_seen;
-  longint unsigned         head_last_same;
-  bit                      tracker_on;
-
-  bit                      exec_done      [RingSlots];
-  int                      exp_code       [RingSlots];
-  bit              [127:0] exp_entry      [RingSlots];
-  int                      intent_code    [RingSlots];
-  int                      region_lo      [RingSlots];
-  int                      region_hi      [RingSlots];
-  bit                      entry_pending  [RingSlots];
-  logic            [ 31:0] entry_word0    [RingSlots];
-  int                      dut_code       [RingSlots];
-  longint unsigned         retire_after   [RingSlots];
-  int                      pending_entries[        $];
-  int unsigned             entries_open;
-  int                      reset_epoch;
-  int                      compare_lo     [        $];
-  int                      compare_hi     [        $];
-  int unsigned             retired;
-  int unsigned             retired_errors;
-
-  function automatic bit data_code(input int code);
-    return code == ST_OK || code == ST_READ_ERROR || code < 0;
-  endfunction
-
-  // Runs a slot on the golden image. Slots must reach this in ring order.
-  function automatic void ensure_exec(input int slot);
-    bit [127:0] entry;
-    int         lo;
-    int         hi;
-    if (exec_done[slot]) return;
-    exp_code[slot]  = cmx_model_exec(int'(ring_base), slot, entry);
-    exp_entry[slot] = entry;
-    exec_done[slot] = 1;
-    cmx_model_region(slot, lo, hi);
-    region_lo[slot] = lo;
-    region_hi[slot] = hi;
-    if (exp_code[slot] < 0) fail($sformatf("model could not run slot %0d", slot));
-    if (intent_code[slot] >= 0 && exp_code[slot] != intent_code[slot])
-      fail($sformatf(
-           "slot %0d: model gives %s but the test meant %s",
-           slot,
-           code_name(
-               exp_code[slot]
-           ),
-           code_name(
-               intent_code[slot]
-           )
-           ));
-    if (intent_code[slot] < 0 && !data_code(exp_code[slot]))
-      fail($sformatf(
-           "slot %0d: model rejects a command the test meant to run (%s)",
-           slot,
-           code_name(
-               exp_code[slot]
-           )
-           ));
-  endfunction
-
-  // Malformed commands never write, so the owner of a write is the first
-  // data command at or after the head.
-  function automatic int write_owner();
-    logic [6:0] index;
-    index = head_seen;
-    while (index != sw_tail) begin
-      ensure_exec(int'(index[5:0]));
-      if (data_code(exp_code[index[5:0]])) return int'(index[5:0]);
-      index = index + 1;
-    end
-    return -1;
-  endfunction
-
-  task automatic read_entry_word(input int slot, input int word, output logic [31:0] value);
-    logic            [1:0] resp;
-    longint unsigned       taken;
-    axil_read(RegStatusTable + 12'(16 * slot + 4 * word), value, resp, taken, 0);
-    if (resp == AxiRespSlvErr)
-      fail($sformatf("status entry %0d word %0d answered SLVERR", slot, word));
-  endtask
-
-  task automatic note_head(input logic [6:0] head, input longint unsigned taken);
-    logic [6:0] advance;
-    logic [6:0] waiting;
-    logic [6:0] first;
-    int         slot;
-    int         epoch;
-
-    if (head == head_seen) begin
-      head_last_same = taken;
-      return;
-    end
-    advance = head - head_seen;
-    waiting = sw_tail - head_seen;
-    if (advance > waiting) begin
-      fail($sformatf("RING_HEAD moved from %0d to %0d, past the tail %0d", head_seen, head, sw_tail
-           ));
-      head_seen = head;
-      return;
-    end
-
-    // retire in ring order
-    first = head_seen;
-    for (int i = 0; i < int'(advance); i++) begin
-      slot = int'(7'(first + i) & 7'h3F);
-      ensure_exec(slot);
-      retire_after[slot]  = head_last_same;
-      entry_pending[slot] = 1;
-      entries_open++;
-    end
-    head_seen      = head;
-    head_last_same = taken;
-
-    // The trace takes the result region now, before the next command can write
-    epoch          = reset_epoch;
-    for (int i = 0; i < int'(advance); i++) begin
-      slot = int'(7'(first + i) & 7'h3F);
-      read_entry_word(slot, 0, entry_word0[slot]);
-      if (epoch != reset_epoch) return;
-      dut_code[slot] = int'(entry_word0[slot][7:0]);
-      cmx_trace_retire_code(slot, dut_code[slot]);
-      pending_entries.push_back(slot);
-    end
-  endtask
-
-  function automatic string entry_text(input logic [127:0] entry);
-    return $sformatf(
-        "%s flags %02x suppressed %0d nan %0d subnormal %0d saturated %0d",
-        code_name(
-            int'(entry[7:0])
-        ),
-        entry[15:8],
-        entry[31:16],
-        entry[63:32],
-        entry[95:64],
-        entry[127:96]
-    );
-  endfunction
-
-  task automatic check_entry(input int slot);
-    logic [127:0] seen;
-    logic [ 31:0] word;
-    int           code;
-    int           epoch;
-
-    // A reset ends the check at once, so that no read of the old entry can
-    // take the first cycles after the release from the test
-    epoch      = reset_epoch;
-    seen[31:0] = entry_word0[slot];
-    for (int w = 1; w < 4; w++) begin
-      read_entry_word(slot, w, word);
-      if (epoch != reset_epoch) return;
-      seen[32*w+:32] = word;
-    end
-    code = int'(seen[7:0]);
-
-    if (code == ST_ABORTED) begin
-      if (!abort_allowed) fail($sformatf("slot %0d retired ABORTED without an abort", slot));
-      if (data_code(exp_code[slot])) cmx_model_take_dut(region_lo[slot], region_hi[slot]);
-    end else begin
-      if (seen != exp_entry[slot])
-        fail($sformatf(
-             "slot %0d status %s, expected %s", slot, entry_text(seen), entry_text(exp_entry[slot])
-             ));
-      if (data_code(exp_code[slot]) && code == exp_code[slot]) begin
-        if (cmx_model_check_complete(slot) != 0)
-          fail($sformatf("slot %0d retired with result bytes never written", slot));
-        compare_lo.push_back(region_lo[slot]);
-        compare_hi.push_back(region_hi[slot]);
-      end else if (data_code(exp_code[slot])) begin
-        cmx_model_take_dut(region_lo[slot], region_hi[slot]);
-      end
-    end
-    retired++;
-    if (code != ST_OK) retired_errors++;
-    exec_done[slot]     = 0;
-    entry_pending[slot] = 0;
-    entries_open--;
-  endtask
-
-  task automatic tracker();
-    logic            [31:0] value;
-    logic            [ 1:0] resp;
-    longint unsigned        taken;
-    int                     epoch;
-    forever begin
-      if (!tracker_on || vif.in_reset) begin
-        @(posedge vif.clk);
-      end else begin
-        // a read that spans a reset or a pause is dropped
-        epoch = reset_epoch;
-        axil_read(RegRingHead, value, resp, taken, 0);
-        if (epoch == reset_epoch && tracker_on) begin
-          if (resp == AxiRespOkay) begin
-            note_head(value[6:0], taken);
-            if (pending_entries.size() != 0 && epoch == reset_epoch)
-              check_entry(pending_entries.pop_front());
-          end else if (resp != RespLost) begin
-            fail("RING_HEAD read answered SLVERR");
-          end
-        end
-      end
-    end
-  endtask
-
-  // ==========================================================================
-  // Port monitors
-  // ==========================================================================
-  longint unsigned last_write_cycle;
-  int unsigned     desc_reads       [RingSlots];
-
-  // Accepted writes and reads, kept while a test asks for them
-  typedef struct {
-    longint unsigned cycle;
-    logic [15:0]     addr;
-    logic [31:0]     strb;
-  } write_seen_t;
-
-  bit              write_logging;
-  write_seen_t     write_log        [$];
-  logic            [15:0] read_log_a[$];
-  logic            [15:0] read_log_b[$];
-
-  function automatic bit in_ring(input logic [15:0] addr);
-    return addr >= ring_base && 32'(addr) < 32'(ring_base) + RingSlots;
-  endfunction
-
-  function automatic void check_write(input logic [15:0] addr, input logic [31:0] strb);
-    int owner;
-    owner = write_owner();
-    if (owner < 0) begin
-      fail($sformatf("write to 0x%04x with no command running", addr));
-    end else if (cmx_model_check_write(owner, int'(addr), strb) != 0) begin
-      fail($sformatf(
-           "write to 0x%04x strobe %08x is not a result byte of slot %0d", addr, strb, owner));
-    end
-    last_write_cycle = vif.cycle;
-    if (write_logging) write_log.push_back('{cycle: vif.cycle, addr: addr, strb: strb});
-  endfunction
-
-  // Called at every clock edge with the values of the cycle that ends. The
-  // first two edges after power-up are skipped, because flops whose reset net
-  // starts low under random initial state see no reset edge before them.
-  function automatic void monitor_cycle();
-    if (!test_done && vif.cycle >= max_cycles) begin
-      $display("FAIL %s dim=%0d seed=%0d: watchdog expired after %0d cycles", test_name, Dim, seed,
-               vif.cycle);
-      $finish;
-    end
-    if (vif.cycle > 2 && !test_done) begin
-      if (vif.in_reset) begin
-        if (vif.rd_a_req_valid || vif.rd_b_req_valid || vif.wr_req_valid)
-          fail("request presented in reset");
-        if (vif.axil_rsp.aw_ready || vif.axil_rsp.w_ready || vif.axil_rsp.ar_ready ||
-            vif.axil_rsp.b_valid || vif.axil_rsp.r_valid)
-          fail("AXI4-Lite handshake or response in reset");
-      end else begin
-        if (abort_quiet && (vif.rd_a_req_valid || vif.rd_b_req_valid || vif.wr_req_valid))
-          fail("request presented after ABORT_DONE before ENABLE was set");
-        if (ring_only) begin
-          if (vif.rd_a_req_valid && !in_ring(vif.rd_a_req.addr))
-            fail($sformatf("read 0x%04x outside the ring", vif.rd_a_req.addr));
-          if (vif.rd_b_req_valid) fail("read port B used while only descriptors may be read");
-          if (vif.wr_req_valid) fail("write presented while only descriptors may be read");
-        end
-        if (vif.open_a > MaxOpen) fail($sformatf("%0d reads open on port A", vif.open_a));
-        if (vif.open_b > MaxOpen) fail($sformatf("%0d reads open on port B", vif.open_b));
-        if (vif.wr_req_valid && vif.wr_req_ready) check_write(vif.wr_req.addr, vif.wr_req.strb);
-        if (vif.rd_a_req_valid && vif.rd_a_req_ready && in_ring(vif.rd_a_req.addr))
-          desc_reads[vif.rd_a_req.addr-ring_base]++;
-        if (write_logging && vif.rd_a_req_valid && vif.rd_a_req_ready)
-          read_log_a.push_back(vif.rd_a_req.addr);
-        if (write_logging && vif.rd_b_req_valid && vif.rd_b_req_ready)
-          read_log_b.push_back(vif.rd_b_req.addr);
-      end
-    end
-  endfunction
+) extends tb_ring_env;
 
   // ==========================================================================
   // Checker declarations
@@ -505,153 +47,9 @@ class tb_env #(
   endfunction
 
   // ==========================================================================
-  // Engine control
+  // Operand fill
   // ==========================================================================
-  task automatic engine_start(input logic [15:0] base, input logic [3:0] int_enable = 4'h0);
-    ring_base = base;
-    reg_write(RegRingBase, 32'(base));
-    reg_write(RegIntEnable, 32'(int_enable));
-    reg_write(RegCtrl, 32'h1);
-  endtask
-
-  // Places a descriptor in the next slot without ringing the doorbell
-  task automatic stage(input cmx_desc_t desc, input int intent = -1);
-    int slot;
-    slot = int'(staged_tail[5:0]);
-    while (entry_pending[slot] || 7'(staged_tail - head_seen) >= 7'(RingSlots)) @(posedge vif.clk);
-    cmx_spad_poke(int'(ring_base) + slot, desc);
-    intent_code[slot] = intent;
-    exec_done[slot]   = 0;
-    staged_tail       = staged_tail + 1;
-    if (intent < 0 || intent == ST_OK) begin
-      if (fp8_checked(desc)) staged_fp8++;
-      else staged_int++;
-    end
-  endtask
-
-  task automatic doorbell(output longint unsigned taken, input int gap = -1);
-    logic [1:0] resp;
-    sw_tail = staged_tail;
-    axil_write(RegRingTail, 32'(staged_tail), resp, taken, gap);
-    if (resp != AxiRespOkay) fail("RING_TAIL write answered SLVERR");
-  endtask
-
-  task automatic submit(input cmx_desc_t desc, input int intent = -1);
-    longint unsigned taken;
-    stage(desc, intent);
-    doorbell(taken);
-  endtask
-
-  function automatic bit all_retired();
-    return head_seen == sw_tail && entries_open == 0;
-  endfunction
-
-  task automatic wait_retired(input longint unsigned limit = 2_000_000);
-    longint unsigned start;
-    start = vif.cycle;
-    while (!all_retired()) begin
-      @(posedge vif.clk);
-      if (vif.cycle - start > limit) begin
-        fail($sformatf(
-             "commands did not retire within %0d cycles (head %0d, tail %0d)",
-             limit,
-             head_seen,
-             sw_tail
-             ));
-        return;
-      end
-    end
-  endtask
-
-  task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(posedge vif.clk);
-  endtask
-
-  task automatic wait_irq(output longint unsigned seen, input longint unsigned limit);
-    longint unsigned start;
-    start = vif.cycle;
-    seen  = 0;
-    forever begin
-      @(posedge vif.clk);
-      if (vif.irq) begin
-        seen = vif.cycle;
-        return;
-      end
-      if (vif.cycle - start > limit) begin
-        fail($sformatf("no interrupt within %0d cycles", limit));
-        return;
-      end
-    end
-  endtask
-
-  // Abort with ABORT_DONE as the only enabled interrupt cause
-  task automatic abort_engine(output longint unsigned taken, output longint unsigned done,
-                              input bit with_enable = 0, input longint unsigned limit = 5000);
-    logic [1:0] resp;
-    abort_allowed = 1;
-    axil_write(RegCtrl, 32'h2 | 32'(with_enable), resp, taken, 0);
-    if (resp != AxiRespOkay) fail("CTRL abort write answered SLVERR");
-    wait_irq(done, limit);
-    abort_quiet = 1;
-  endtask
-
-  task automatic clear_interrupts();
-    reg_write(RegIntStatus, 32'hF);
-  endtask
-
-  // Resets the engine. Returns right after the edge that releases it.
-  task automatic pulse_reset(input int unsigned hold_cycles);
-    tracker_on = 0;
-    #0.4 vif.rst_n = 1'b0;
-    reset_epoch++;
-    $display("RESET asserted in cycle %0d", vif.cycle);
-    repeat (hold_cycles) @(posedge vif.clk);
-    #0.6 vif.rst_n = 1'b1;
-    @(posedge vif.clk);
-    @(posedge vif.clk);
-
-    // commands in flight are lost and their results are undefined
-    for (int slot = 0; slot < int'(RingSlots); slot++) begin
-      if (exec_done[slot] && data_code(exp_code[slot]))
-        cmx_model_take_dut(region_lo[slot], region_hi[slot]);
-      exec_done[slot]     = 0;
-      entry_pending[slot] = 0;
-    end
-    pending_entries.delete();
-    entries_open   = 0;
-    head_seen      = 0;
-    head_last_same = vif.cycle;
-    sw_tail        = 0;
-    staged_tail    = 0;
-    ring_base      = 0;
-    abort_quiet    = 0;
-    retired        = 0;
-    retired_errors = 0;
-  endtask
-
-  // ==========================================================================
-  // Scratchpad allocation and operand fill
-  // ==========================================================================
-  int unsigned alloc_next;
-  int unsigned alloc_limit;
-
-  function automatic void alloc_range(input int unsigned lo, input int unsigned hi);
-    alloc_next  = lo;
-    alloc_limit = hi;
-  endfunction
-
-  function automatic int unsigned alloc(input longint beats);
-    int unsigned base;
-    base       = alloc_next;
-    alloc_next = alloc_next + int'(beats) + $urandom_range(2, 0);
-    if (alloc_next > alloc_limit) begin
-      fail($sformatf("test data does not fit: %0d beats at 0x%04x", beats, base));
-      alloc_next = alloc_limit;
-    end
-    return base;
-  endfunction
-
-  // Element kinds for operand fill
+  // Element kinds
   typedef enum int {
     ELEM_INT8,
     ELEM_E4M3,
@@ -691,14 +89,6 @@ class tb_env #(
       if (stride == 0) break;
     end
     for (longint b = 0; b < span; b++) cmx_spad_poke(int'(base + b), image[b]);
-  endfunction
-
-  function automatic void poke_const(input longint base, input longint beats, input beat_t value);
-    for (longint b = 0; b < beats; b++) cmx_spad_poke(int'(base + b), value);
-  endfunction
-
-  function automatic void poke_random(input longint base, input longint beats);
-    for (longint b = 0; b < beats; b++) cmx_spad_poke(int'(base + b), random_beat());
   endfunction
 
   // Parameter record fields
@@ -887,7 +277,7 @@ class tb_env #(
   `include "tests_spec_data.svh"
   `include "tests_sweep.svh"
 
-  task automatic run_test(input string name);
+  virtual task run_test(input string name);
     case (name)
       "regs": test_regs();
       "doorbell": test_doorbell();
@@ -981,136 +371,71 @@ class tb_env #(
   endtask
 
   // ==========================================================================
-  // Final checks
+  // Reference model hooks
   // ==========================================================================
-  // Compares the results of every command retired so far with the golden image
-  function automatic void compare_results();
-    int mismatches;
-    for (int i = 0; i < compare_lo.size(); i++) begin
-      mismatches = cmx_model_compare(compare_lo[i], compare_hi[i]);
-      if (mismatches != 0)
-        fail($sformatf(
-             "%0d result bytes differ in [0x%04x, 0x%04x)", mismatches, compare_lo[i], compare_hi[i]
-             ));
-    end
-    compare_lo.delete();
-    compare_hi.delete();
+  virtual function int model_exec(input int base, input int slot, output bit [127:0] entry);
+    return cmx_model_exec(base, slot, entry);
   endfunction
 
-  task automatic finish_test();
-    logic  [31:0] value;
-    string        outcome;
+  virtual function int model_check_write(input int slot, input int beat, input bit [31:0] strb);
+    return cmx_model_check_write(slot, beat, strb);
+  endfunction
 
-    wait_retired();
-    test_done = 1;
-    compare_results();
-    reg_read(RegCntCommands, value);
-    if (value != retired) fail($sformatf("CNT_COMMANDS is %0d, %0d retired", value, retired));
-    reg_read(RegCntErrors, value);
-    if (value != retired_errors)
-      fail($sformatf("CNT_ERRORS is %0d, %0d retired with an error", value, retired_errors));
-    if (trace_path != "") begin
-      cmx_trace_close();
-      write_declaration();
+  virtual function int model_check_complete(input int slot);
+    return cmx_model_check_complete(slot);
+  endfunction
+
+  virtual function int model_compare(input int lo_beat, input int hi_beat);
+    return cmx_model_compare(lo_beat, hi_beat);
+  endfunction
+
+  virtual function void model_take_dut(input int lo_beat, input int hi_beat);
+    cmx_model_take_dut(lo_beat, hi_beat);
+  endfunction
+
+  virtual function void model_region(input int slot, output int lo_beat, output int hi_beat);
+    cmx_model_region(slot, lo_beat, hi_beat);
+  endfunction
+
+  virtual function void trace_retire(input int slot, input int code);
+    cmx_trace_retire_code(slot, code);
+  endfunction
+
+  virtual function void open_trace();
+    cmx_trace_open(trace_path);
+  endfunction
+
+  virtual function void close_trace();
+    cmx_trace_close();
+    write_declaration();
+  endfunction
+
+  virtual function void note_staged(input beat_t desc, input int intent);
+    if (intent < 0 || intent == ST_OK) begin
+      if (fp8_checked(cmx_desc_t'(desc))) staged_fp8++;
+      else staged_int++;
     end
+  endfunction
 
-    outcome = $sformatf("%s dim=%0d seed=%0d", test_name, Dim, seed);
-    if (error_count == 0)
-      $display("PASS %s commands=%0d cycles=%0d%s", outcome, retired, vif.cycle, result_note);
-    else $display("FAIL %s: %0d errors", outcome, error_count);
-    $finish;
-  endtask
+  virtual function int spad_dim();
+    return int'(Dim);
+  endfunction
+
+  virtual function string config_label();
+    return $sformatf("dim=%0d", Dim);
+  endfunction
 
   // ==========================================================================
-  // Construction and main sequence
+  // Construction
   // ==========================================================================
   function new(virtual tb_cmx_if vif);
-    this.vif          = vif;
-    vif.rst_n         = 1'b1;
-    vif.aw_valid      = 1'b0;
-    vif.w_valid       = 1'b0;
-    vif.b_ready       = 1'b0;
-    vif.ar_valid      = 1'b0;
-    vif.r_ready       = 1'b0;
-    vif.aw_addr       = '0;
-    vif.ar_addr       = '0;
-    vif.w_data        = '0;
-    vif.w_strb        = '0;
-    vif.hold_a        = 1'b0;
-    vif.hold_b        = 1'b0;
-    vif.hold_wr       = 1'b0;
-    vif.stray_a       = 1'b0;
-    vif.stray_b       = 1'b0;
-    vif.write_limit   = '1;
-    vif.deposit_valid = 1'b0;
-    vif.stall_a_pct   = 0;
-    vif.stall_b_pct   = 0;
-    vif.wr_stall_pct  = 0;
-    axil_gap_max      = 3;
-    wr_ticket_next    = 0;
-    wr_ticket_serving = 0;
-    rd_ticket_next    = 0;
-    rd_ticket_serving = 0;
-    error_count       = 0;
-    result_note       = "";
-    test_done         = 0;
-    tracker_on        = 0;
-    head_seen         = 0;
-    head_last_same    = 0;
-    sw_tail           = 0;
-    staged_tail       = 0;
-    ring_base         = 0;
-    abort_quiet       = 0;
-    ring_only         = 0;
-    abort_allowed     = 0;
-    retired           = 0;
-    retired_errors    = 0;
-    entries_open      = 0;
-    checked_declared  = 0;
-    declared_int      = 0;
-    declared_fp8      = 0;
-    staged_int        = 0;
-    staged_fp8        = 0;
-    reset_epoch       = 0;
-    last_write_cycle  = 0;
-    write_logging     = 0;
-    for (int slot = 0; slot < int'(RingSlots); slot++) begin
-      exec_done[slot]     = 0;
-      entry_pending[slot] = 0;
-      intent_code[slot]   = -1;
-      exp_code[slot]      = 0;
-      region_lo[slot]     = 0;
-      region_hi[slot]     = 0;
-      desc_reads[slot]    = 0;
-    end
-
-    axil_ready_gap_max = 0;
-
-    if (!$value$plusargs("test=%s", test_name)) test_name = "gemm_single";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("latency=%d", vif.rd_latency)) vif.rd_latency = 4;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
-    if (!$value$plusargs("trace=%s", trace_path)) trace_path = "";
+    super.new(vif);
+    checked_declared = 0;
+    declared_int     = 0;
+    declared_fp8     = 0;
+    staged_int       = 0;
+    staged_fp8       = 0;
+    if (test_name == "") test_name = "gemm_single";
   endfunction
-
-  task automatic run();
-    // A falling edge at the start resets the design from any initial state
-    #0.1 vif.rst_n = 1'b0;
-    cmx_spad_reset(int'(Dim));
-    if (trace_path != "") cmx_trace_open(trace_path);
-    alloc_range(16'h0040, 16'hFFC0);
-
-    repeat (8) @(posedge vif.clk);
-    #0.6 vif.rst_n = 1'b1;
-    @(posedge vif.clk);
-    @(posedge vif.clk);
-    fork
-      tracker();
-    join_none
-    tracker_on = 1;
-
-    run_test(test_name);
-    finish_test();
-  endtask
 
 endclass

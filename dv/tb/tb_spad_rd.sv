@@ -3,8 +3,10 @@
 // ============================================================================
 module tb_spad_rd
   import cmx_pkg::*;
-  import tb_cmx_pkg::*;
-(
+  import tb_common_pkg::*;
+#(
+    parameter int Port = PortA
+) (
     input  logic        clk,
     input  logic        rst_n,
     // settings
@@ -71,7 +73,7 @@ module tb_spad_rd
       // accept
       open_next = open_reads;
       if (req_valid && req_ready) begin
-        cmx_spad_read(int'(req.addr), data, err);
+        cmx_spad_read_port(Port, int'(req.addr), data, err);
         if (err) data = random_beat();
         lat       = (latency == 0) ? 1 : latency;
         entry.due = (now + lat > last_due + 1) ? now + lat : last_due + 1;

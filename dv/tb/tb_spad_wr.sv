@@ -3,7 +3,7 @@
 // ============================================================================
 module tb_spad_wr
   import cmx_pkg::*;
-  import tb_cmx_pkg::*;
+  import tb_common_pkg::*;
 (
     input  logic        clk,
     input  logic        rst_n,

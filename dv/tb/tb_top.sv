@@ -3,6 +3,7 @@
 // ============================================================================
 module tb_top;
   import cmx_pkg::*;
+  import tb_common_pkg::*;
   import tb_cmx_pkg::*;
 
   parameter int unsigned Dim = 8;
@@ -76,7 +77,9 @@ module tb_top;
       .wr_req        (ifc.wr_req)
   );
 
-  tb_spad_rd spad_a (
+  tb_spad_rd #(
+      .Port(PortA)
+  ) spad_a (
       .clk       (ifc.clk),
       .rst_n     (ifc.rst_n),
       .latency   (ifc.rd_latency),
@@ -93,7 +96,9 @@ module tb_top;
       .strays    (ifc.strays_a)
   );
 
-  tb_spad_rd spad_b (
+  tb_spad_rd #(
+      .Port(PortB)
+  ) spad_b (
       .clk       (ifc.clk),
       .rst_n     (ifc.rst_n),
       .latency   (ifc.rd_latency),

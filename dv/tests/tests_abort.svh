@@ -5,60 +5,6 @@
 // ============================================================================
 // Helpers
 // ============================================================================
-task automatic wait_until_head(input logic [6:0] head, input longint unsigned limit);
-  longint unsigned start;
-  start = vif.cycle;
-  while (head_seen != head && vif.cycle - start < limit) @(posedge vif.clk);
-  if (head_seen != head) fail($sformatf("RING_HEAD did not reach %0d", head));
-endtask
-
-task automatic wait_idle(input longint unsigned limit = 5000);
-  logic            [31:0] value;
-  longint unsigned        start;
-  start = vif.cycle;
-  do begin
-    reg_read(RegStatus, value);
-  end while (value[2] == 1'b0 && vif.cycle - start < limit);
-  if (value[2] == 1'b0) fail("STATUS.IDLE did not set");
-endtask
-
-task automatic wait_stalled_request(input bit port_b, input longint unsigned limit = 20000);
-  longint unsigned start;
-  start = vif.cycle;
-  do
-    @(posedge vif.clk);
-  while (!(port_b ? vif.rd_b_req_valid : vif.rd_a_req_valid) && vif.cycle - start < limit);
-  if (!(port_b ? vif.rd_b_req_valid : vif.rd_a_req_valid)) fail("no read request to stall");
-endtask
-
-task automatic abort_write(output longint unsigned taken, input bit with_enable = 0);
-  logic [1:0] resp;
-  abort_allowed = 1;
-  axil_write(RegCtrl, 32'h2 | 32'(with_enable), resp, taken, 0);
-  if (resp != AxiRespOkay) fail("CTRL abort write answered SLVERR");
-endtask
-
-// ABORT_DONE must be the only enabled interrupt cause
-task automatic await_abort_done(output longint unsigned done, input longint unsigned limit);
-  wait_irq(done, limit);
-  abort_quiet = 1;
-endtask
-
-task automatic resume_after_abort(input int unsigned quiet_cycles = 40);
-  wait_cycles(quiet_cycles);
-  reg_write(RegIntStatus, 32'h4);
-  reg_write(RegCtrl, 32'h1);
-endtask
-
-// Waits until port B has accepted operand reads
-task automatic wait_operand_reads(input int unsigned count, input longint unsigned limit = 20000);
-  int unsigned     start_b;
-  longint unsigned start;
-  start_b = vif.reads_b;
-  start   = vif.cycle;
-  while (vif.reads_b - start_b < count && vif.cycle - start < limit) @(posedge vif.clk);
-endtask
-
 function automatic int unsigned write_beats(input cmx_desc_t desc);
   int unsigned per_row;
   per_row = (Dim * out_bytes(desc.out_fmt) < 32) ? 1 : Dim * out_bytes(desc.out_fmt) / 32;

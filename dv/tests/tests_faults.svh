@@ -155,14 +155,6 @@ task automatic start_traffic(input int unsigned count);
   doorbell(taken);
 endtask
 
-task automatic wait_writes(input int unsigned count, input longint unsigned limit);
-  int unsigned     start;
-  longint unsigned begin_cycle;
-  start       = vif.writes;
-  begin_cycle = vif.cycle;
-  while (vif.writes - start < count && vif.cycle - begin_cycle < limit) @(posedge vif.clk);
-endtask
-
 task automatic test_reset_traffic();
   cmx_desc_t              desc;
   logic            [31:0] value;

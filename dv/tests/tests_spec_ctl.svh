@@ -5,25 +5,6 @@
 // ============================================================================
 // Helpers
 // ============================================================================
-task automatic read_counters(output logic [31:0] values[8]);
-  for (int i = 0; i < 8; i++) reg_read(12'(RegCntCommands + 4 * i), values[i]);
-endtask
-
-task automatic read_entry(input int slot, output logic [127:0] entry);
-  logic [31:0] word;
-  for (int w = 0; w < 4; w++) begin
-    read_entry_word(slot, w, word);
-    entry[32*w+:32] = word;
-  end
-endtask
-
-// Stops the tracker and lets its last read finish, so that a test owns the
-// read channel and can place a read in a chosen cycle
-task automatic tracker_pause();
-  tracker_on = 0;
-  wait_cycles(10);
-endtask
-
 // Raises one response that answers no read on each chosen port, in the
 // cycle after the current edge
 task automatic raise_stray(input bit on_a, input bit on_b);
