@@ -10,6 +10,7 @@ rtl/cmx_reset_sync.sv
 rtl/cmx_rd_mux.sv
 rtl/cmx_csr.sv
 rtl/cmx_desc_check.sv
+rtl/cmx_cmd_ring.sv
 rtl/cmx_seq.sv
 rtl/cmx_agen_a.sv
 rtl/cmx_agen_b.sv

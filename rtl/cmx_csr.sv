@@ -4,9 +4,13 @@
 module cmx_csr
   import cmx_pkg::*;
 #(
-    parameter cmx_cfg_t Cfg        = CmxCfgDefault,
-    parameter type      axil_req_t = cmx_axil_req_t,
-    parameter type      axil_rsp_t = cmx_axil_rsp_t
+    parameter cmx_cfg_t Cfg = CmxCfgDefault,
+    parameter logic [31:0] IdValue = CmxIdValue,
+    parameter logic [31:0] ConfigValue = {
+      8'(Cfg.acc_width), 8'(Cfg.rd_outstanding), 8'(Cfg.ring_entries), 8'(Cfg.dim)
+    },
+    parameter type axil_req_t = cmx_axil_req_t,
+    parameter type axil_rsp_t = cmx_axil_rsp_t
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -33,7 +37,7 @@ module cmx_csr
     input  logic                                             retire_irq,
     input  logic                                             retire_error,
     input  logic                                             abort_done,
-    input  logic                                             wf_launch
+    input  logic                                             count_event
 );
 
   localparam int unsigned SlotWidth = $clog2(Cfg.ring_entries);
@@ -53,7 +57,7 @@ module cmx_csr
     CNT_SATURATIONS = 3'd4,
     CNT_SUPPRESSED  = 3'd5,
     CNT_BUSY_CYCLES = 3'd6,
-    CNT_WAVEFRONTS  = 3'd7
+    CNT_EVENTS      = 3'd7
   } counter_e;
 
   function automatic word_addr_t word_of(input logic [AxilAddrWidth-1:0] byte_addr);
@@ -264,7 +268,7 @@ module cmx_csr
     counter_increment[CNT_SATURATIONS] = retire ? status_wr_entry.sat_count : '0;
     counter_increment[CNT_SUPPRESSED]  = retire ? word_t'(status_wr_entry.suppressed) : '0;
     counter_increment[CNT_BUSY_CYCLES] = word_t'(seq_busy);
-    counter_increment[CNT_WAVEFRONTS]  = word_t'(wf_launch);
+    counter_increment[CNT_EVENTS]      = word_t'(count_event);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -340,11 +344,8 @@ module cmx_csr
       rd_value = counter_q[rd_addr[2:0]];
     end else begin
       unique case (rd_addr)
-        word_of(RegId): rd_value = CmxIdValue;
-        word_of(
-            RegConfig
-        ):
-        rd_value = {8'(Cfg.acc_width), 8'(Cfg.rd_outstanding), 8'(Cfg.ring_entries), 8'(Cfg.dim)};
+        word_of(RegId): rd_value = IdValue;
+        word_of(RegConfig): rd_value = ConfigValue;
         word_of(RegCtrl): rd_value = word_t'(enable_q);
         word_of(RegStatus): rd_value = word_t'({seq_idle, seq_aborting, seq_busy});
         word_of(RegRingBase): rd_value = {16'h0, ring_base_q, 6'h0};

@@ -146,7 +146,7 @@ module cmx_top
       .retire_irq     (retire_irq),
       .retire_error   (retire_error),
       .abort_done     (abort_done),
-      .wf_launch      (wf_launch)
+      .count_event    (wf_launch)
   );
 
   cmx_seq #(

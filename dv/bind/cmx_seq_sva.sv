@@ -101,7 +101,7 @@ module cmx_seq_sva #(
 endmodule
 
 bind cmx_seq cmx_seq_sva #(
-    .SlotWidth(SlotWidth)
+    .SlotWidth($clog2(Cfg.ring_entries))
 ) u_seq_sva (
     .clk                  (clk),
     .rst_n                (rst_n),

@@ -94,7 +94,7 @@ module fv_cmx_seq
       .retire_irq     (retire_irq),
       .retire_error   (retire_error),
       .abort_done     (abort_done),
-      .wf_launch      (1'b0)
+      .count_event    (1'b0)
   );
 
   assign desc_rsp.err  = desc_rsp_err;
@@ -311,7 +311,7 @@ module fv_cmx_seq
       if (abort_done) begin
         abort_open_q <= 1'b0;
         abort_age_q  <= '0;
-      end else if (u_dut.abort_now) begin
+      end else if (u_dut.u_ring.abort_now) begin
         abort_open_q <= 1'b1;
         abort_age_q  <= 8'd1;
       end else if (abort_open_q && abort_age_q != '1) begin

@@ -83,7 +83,7 @@ module fv_counters
       .retire_irq     (retire_irq),
       .retire_error   (retire_error),
       .abort_done     (abort_done),
-      .wf_launch      (wf_launch)
+      .count_event    (wf_launch)
   );
 
   logic [31:0] nan_count;

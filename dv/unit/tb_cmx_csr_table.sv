@@ -57,7 +57,7 @@ module tb_cmx_csr_table;
       .retire_irq     (1'b0),
       .retire_error   (1'b0),
       .abort_done     (1'b0),
-      .wf_launch      (1'b0)
+      .count_event    (1'b0)
   );
 
   initial clk = 1'b0;
