@@ -9,6 +9,9 @@ RTL_F      := rtl/cmx.f
 RTL_SRC    := $(shell cat $(RTL_F))
 TOP        := cmx_top
 LINT_DIMS  := 32 8
+VEC_F      := rtl/cmx_vec.f
+VEC_SRC    := $(shell cat $(VEC_F))
+VEC_TOP    := cmx_vec_top
 JOBS       ?= $(shell nproc)
 
 VERILATOR  ?= verilator
@@ -20,7 +23,7 @@ YOSYS      ?= yosys
 all: lint elab test
 
 help:
-	@echo "lint      Verilator -Wall and slang on the DIM 32 and DIM 8 builds"
+	@echo "lint      Verilator -Wall and slang on the DIM 32 and DIM 8 builds and the vector unit"
 	@echo "elab      Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "test      unit, model and top-level tests (DIM 8 and a DIM 32 subset)"
 	@echo "test-util utilization targets at DIM 32"
@@ -42,12 +45,16 @@ lint-verilator:
 	  echo "verilator lint Dim=$$dim"; \
 	  $(VERILATOR) --lint-only -Wall --top-module $(TOP) -GDim=$$dim rtl/lint.vlt $(RTL_SRC) || exit 1; \
 	done
+	@echo "verilator lint $(VEC_TOP)"
+	@$(VERILATOR) --lint-only -Wall --top-module $(VEC_TOP) rtl/lint.vlt $(VEC_SRC)
 
 lint-slang:
 	@for dim in $(LINT_DIMS); do \
 	  echo "slang lint Dim=$$dim"; \
 	  $(SLANG) -q --top $(TOP) -G Dim=$$dim $(RTL_SRC) || exit 1; \
 	done
+	@echo "slang lint $(VEC_TOP)"
+	@$(SLANG) -q --top $(VEC_TOP) $(VEC_SRC)
 
 # ----------------------------------------------------------------------------
 # Elaboration
@@ -61,6 +68,11 @@ elab:
 	     hierarchy -check -top $(TOP); proc; opt_clean; \
 	     check -assert -nolatches" || { tail -n 30 $(BUILD)/elab/elab_dim$$dim.log; exit 1; }; \
 	done
+	@echo "yosys elab $(VEC_TOP)"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab_vec.log -p \
+	  "read_slang --top $(VEC_TOP) --ignore-assertions $(VEC_SRC); \
+	   hierarchy -check -top $(VEC_TOP); proc; opt_clean; \
+	   check -assert -nolatches" || { tail -n 30 $(BUILD)/elab/elab_vec.log; exit 1; }
 	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
 
 # ----------------------------------------------------------------------------

@@ -14,6 +14,151 @@ pipelines, credits and RAMs. The behaviour at the ports is specified in
 2 Control and integration
 =========================
 
+2.1 Common modules
+------------------
+
+The register slave, the command ring and the abort sequence are the matrix
+engine's own modules, shared through parameters. The vector unit adds only
+its row loop, its validation and its address generators. The common modules
+and what each block sets are listed in the following table.
+
+.. list-table:: Common control modules
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Module
+     - Contents
+     - Parameters and inputs set per block
+   * - ``cmx_csr``
+     - AXI4-Lite slave, doorbells and their checks, ``CTRL``, interrupt
+       causes, counters, status table
+     - ``IdValue``, ``ConfigValue``, and the event that the counter at
+       0x05C adds (``count_event``): wavefront launches in the matrix
+       engine, empty rows in the vector unit
+   * - ``cmx_cmd_ring``
+     - Ring fetch, descriptor prefetch, validation handshake, acceptance,
+       status entry and retirement, abort sequence, ``cmd``,
+       ``cmd_start``, ``flush`` and ``halt``
+     - The descriptor type ``desc_t``, the loop's end (``loop_done``), its
+       status counts (``run_entry``) and its idle report (``loop_idle``)
+   * - ``cmx_rd_mux``
+     - Port sharing, open-read limit, response routing
+     - Number of requesters
+   * - ``cmx_fifo``, ``cmx_ram_fifo``, ``cmx_ram_1r1w``
+     - Flop FIFO, FIFO on register-file macros, RAM wrapper
+     - Data type and depth
+
+``cmx_seq`` of the matrix engine keeps its tile loop and token FIFOs and
+instantiates ``cmx_cmd_ring`` with ``cmx_desc_t``. ``cmx_vec_seq`` does
+the same with ``cmx_vec_desc_t``. ``cmx_cmd_ring`` reads only the
+``irq_en`` field of the descriptor, which both layouts place at word 0 bit
+10. The status entry code of a completed command is ``READ_ERROR`` when
+the suppressed count of ``run_entry`` is not zero and ``OK`` otherwise.
+
+``cmx_vec_desc_check`` is a five-stage pipeline like ``cmx_desc_check``.
+Stage 1 checks the opcode, formats, reserved bits, dimensions and value
+fields and forms the row lengths in beats, stage 2 the stride products
+``(R - 1) x stride`` and the P end, stage 3 the X and Y ends in 40 bits and
+stage 4 the region and overlap flags. Stage 5 registers the first failing
+code. The verdict takes as many cycles as the matrix engine's, so the
+16-cycle retirement bound holds in the same way.
+
+2.2 Row loop
+------------
+
+``cmx_vec_seq`` walks the rows of a command twice, once for each pass, on
+two copies of the same counters: row index, row address (``x_base`` plus
+the stride per row), rows left and the causal limit ``r + m + 1`` as a
+19-bit signed count. The kept length ``n_r`` is the limit clamped to
+``[0, L]``, and the beats to read are ``ceil(n_r in_bytes / 32)``. A row
+job is formed in a register in front of each address generator and
+refilled in the cycle the generator takes it, so one row can be issued per
+cycle on each port.
+
+A port A job is formed only while a statistics slot is free. The slot
+count rises when the job is formed and falls when ``cmx_vec_out`` pops the
+row's statistics, at the last slice of the row's output pass, so at most
+``stats_slots`` (64) rows sit between the statistics pass and the output
+pass and the statistics FIFO of ``cmx_vec_rowmath`` cannot overflow. A
+port B job is formed only for a row whose statistics are ready
+(``ready_valid`` of ``cmx_vec_rowmath``, one pulse per row in row order)
+and, for the norms, after ``load_done`` of the parameter load. The
+``ready_err`` bits wait in a 64-entry FIFO until their row is formed. A
+row whose statistics pass saw a read error, and every row of a command
+whose parameter load saw one, goes to port B with ``skip`` set, so it
+reads nothing and its marker passes through the output path to the
+writer.
+
+The parameter load job is presented at ``cmd_start`` of a LAYERNORM or
+RMSNORM command: ``ceil(L / 16)`` gamma beats from ``p_base``, followed by
+as many beta beats for LAYERNORM. Port B takes it before any row.
+
+The command ends with the writer's row done of its last row
+(``cmd_last``). Suppressed rows are counted in 16 bits, saturating, and a
+row reported empty and not suppressed sets ``EMPTY_ROW`` and pulses the
+event of ``CNT_EMPTY_ROWS`` one cycle later. The NaN and subnormal counts
+come from the port A unpack and the saturation count from the writer.
+
+2.3 Address generators and credits
+----------------------------------
+
+``cmx_vec_agen`` holds one job at a time and presents one read per cycle at
+``addr + b`` with a tag, which enters the port's tag FIFO (32 entries) in
+the cycle the read is taken. A job with no beats, or a skip row, sends one
+marker tag without a read. The next job is loaded in the cycle the last
+read of the current one is taken. The port B instance takes the parameter
+load job ahead of a row job and tags its reads as parameter words.
+
+Each generator holds a read credit from the cycle ``cmx_rd_mux`` takes a
+read until its response leaves the response FIFO, and presents a read only
+with a credit left and room in the tag FIFO. With ``rd_outstanding`` (32)
+credits and a response FIFO of ``rsp_depth`` (32) beats, a response always
+finds room, although responses have no ready and the port A unpack takes
+an E4M3 beat over two cycles. Port B responses leave their FIFO only when
+the output buffer has room for the slice (``emit_allow``), so write
+backpressure holds back port B reads and nothing else.
+
+2.4 FIFOs and RAMs
+------------------
+
+The control FIFOs and their storage are listed in the following table.
+
+.. list-table:: Control FIFOs
+   :header-rows: 1
+   :widths: 28 14 16 42
+
+   * - FIFO
+     - Entries
+     - Storage
+     - Contents
+   * - Response FIFO A and B (``cmx_ram_fifo``)
+     - 32
+     - ``fakeregfile_32x46``, six columns each
+     - Read response, 257 bits
+   * - Tag FIFO A and B (``cmx_fifo``)
+     - 32
+     - Flops
+     - ``cmx_vec_tag_t``, one per read or marker
+   * - Statistics error FIFO (``cmx_fifo``)
+     - 64
+     - Flops
+     - ``ready_err`` of rows not yet formed for port B
+
+2.5 Abort and flush
+-------------------
+
+An abort is handled by ``cmx_cmd_ring`` as in the matrix engine. ``halt``
+rises in the cycle the abort is taken. The row walkers form no new job,
+the address generators present no new read or marker tag, and the writer
+presents no new write. Reads already taken by ``cmx_rd_mux`` are still
+presented, and their responses enter the response FIFOs. The ring waits
+until both read ports and the writer report idle, which needs no response
+FIFO to drain, and then pulses ``flush``. The flush returns the row
+walkers, slot and ready counts, the parameter load request, the credits,
+the tag and response FIFOs and every datapath unit to their reset state,
+so a response FIFO that held beats back for lack of output credit is
+emptied rather than drained.
+
 3 Statistics path
 =================
 
