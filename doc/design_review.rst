@@ -273,11 +273,14 @@ The faults found are listed in the following table.
        later. ``cmx_feed`` drives the flag registers of PE(0, 0) in this
        way, through one gate.
      - medium
-     - Open. The crossings must be timed in an assembled layout of
-       ``cmx_top`` with propagated clocks, or the budgets made to compose,
-       for example with an output minimum delay of -125 ps so that each
-       driver supplies the delay that its receivers assume.
-     - None
+     - Fixed. Every output now holds its value for 50 ps after the clock
+       at the reference register, every input assumes exactly 50 ps, and
+       a hold uncertainty of 25 ps covers the skew between units
+       (Coot-MXE Synthesis and Layout, section 3.1). The joined hold slack
+       is then at least the sum of the two unit slacks.
+     - The two-unit check of Coot-MXE Synthesis and Layout, section 3.1,
+       on revision 9ba6861. Joined after hold repair, the two flops had
+       +35.1 ps with the receiving clock 23 ps late.
    * - 17
      - The ``make gls`` result in the README and in section 6.4 of the
        synthesis document comes from the build with the vendor flip-flops,
