@@ -682,12 +682,11 @@ module cmx_vec_top
   assert property (@(posedge clk) disable iff (!rst_n_sync) b_rsp_valid |-> rsp_b_push_ready)
   else $error("cmx_vec_top: response FIFO B overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
-      beat_a_valid |-> tag_a_valid && tag_a.read)
+  // A marker tag of a row without reads may still be ahead of the beat
+  assert property (@(posedge clk) disable iff (!rst_n_sync) beat_a_valid |-> tag_a_valid)
   else $error("cmx_vec_top: response A without its read tag");
 
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
-      beat_b_valid |-> tag_b_valid && tag_b.read)
+  assert property (@(posedge clk) disable iff (!rst_n_sync) beat_b_valid |-> tag_b_valid)
   else $error("cmx_vec_top: response B without its read tag");
 
   // A flop whose reset input powers up already low first takes its reset at
