@@ -94,16 +94,24 @@ mutants:
 mutants-draw:
 	scripts/mutants_draw.sh dv/mutants.tsv
 
-# One mutant copy: TEST is a unit testbench (unit_*), the top-level suite
-# (mutant_regress) or one DIM 8 test
+# One mutant copy: TEST is a unit testbench (unit_*), the top-level suite of
+# either block (mutant_regress, vec_regress), one vector test (vec_*) or one
+# DIM 8 test
 MUTANT_SUITE := gemm_single gemm_edge gemm_k1_m33 gemm_b2b gemm_stall.1 gemm_formats \
                 read_errors param_edge validation desc_budget doorbell regs inplace \
                 prefetch_pause abort_stalled abort_sweep conv_rand.1 nan_rows
+VEC_MUTANT_SUITE := vec_regs vec_ops vec_formats vec_rand.1 vec_rand.2 vec_rand_stall.2 \
+                    vec_len_one vec_inplace vec_backpressure vec_irq vec_counters vec_masks \
+                    vec_specials vec_nan_edges vec_read_errors vec_causal_errors \
+                    vec_error_then_read vec_error_then_abort vec_abort_points \
+                    vec_abort_traffic.1 vec_reset.1 vec_strays vec_validation vec_desc_budget \
+                    vec_e4m3_fast vec_rate_short
 
 .PHONY: mutant-build mutant-run
 mutant-build:
 	@case "$(TEST)" in \
 	  unit_*) $(MAKE) --no-print-directory $(BUILD)/tb/unit/tb_cmx_$(TEST:unit_%=%)/Vtb ;; \
+	  vec_*)  $(MAKE) --no-print-directory $(BUILD)/vec/Vtb_vec_top ;; \
 	  *)      $(MAKE) --no-print-directory $(BUILD)/dim8/Vtb_top ;; \
 	esac
 
@@ -116,6 +124,13 @@ mutant-run:
 	            $(MAKE) --no-print-directory $(BUILD)/dim8/results/$$name.res; \
 	            grep -q '^PASS' $(BUILD)/dim8/results/$$name.res || exit 1; \
 	          done ;; \
+	  vec_regress) \
+	          for name in $(VEC_MUTANT_SUITE); do \
+	            $(MAKE) --no-print-directory $(BUILD)/vec/results/$$name.res; \
+	            grep -q '^PASS' $(BUILD)/vec/results/$$name.res || exit 1; \
+	          done ;; \
+	  vec_*)  $(MAKE) --no-print-directory $(BUILD)/vec/results/$(TEST).res; \
+	          grep -q '^PASS' $(BUILD)/vec/results/$(TEST).res ;; \
 	  *)      $(MAKE) --no-print-directory $(BUILD)/dim8/results/$(TEST).res; \
 	          grep -q '^PASS' $(BUILD)/dim8/results/$(TEST).res ;; \
 	esac

@@ -23,11 +23,11 @@ export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 mkdir -p "$out"
 ids=("$@")
 
-# Longest first: a row that needs the whole suite, then the unit
+# Longest first: a row that needs a whole suite, then the unit
 # testbenches, then rows with one test
 if [ ${#ids[@]} -eq 0 ]; then
   mapfile -t ids < <(awk -F'\t' '!/^#/ && NF {
-      rank = ($4 == "mutant_regress") ? 0 : ($4 ~ /^unit_/) ? 1 : 2
+      rank = ($4 ~ /_regress$/) ? 0 : ($4 ~ /^unit_/) ? 1 : 2
       print rank "\t" $1
     }' "$table" | sort -n -k1,1 -k2,2 | cut -f2)
 fi
@@ -70,7 +70,8 @@ run_one() {
     124) prove_one "$id"
          echo -e "$id\ttimeout\t$test_name" ;;
     *)   caught=$(grep -h -o -m1 '^FAIL [^ :]*' "$tree"/build/dim8/results/*.res \
-                  "$tree"/build/tb/unit/*.res 2>/dev/null | head -n 1 | cut -d' ' -f2)
+                  "$tree"/build/vec/results/*.res "$tree"/build/tb/unit/*.res 2>/dev/null |
+                  head -n 1 | cut -d' ' -f2)
          echo -e "$id\tkilled\t$test_name\t${caught:-$test_name}"
          rm -rf "$tree/build" ;;
   esac
