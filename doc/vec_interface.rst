@@ -876,6 +876,12 @@ one. The targets are listed in the following table.
    * - ``ABORT_DONE`` within 300 cycles
      - Section 10.2
 
+Rows of 4,096 BF16 values take 256 beats, so X of the LAYERNORM target
+(R = 256) fills the whole scratchpad and leaves no room for Y. The target
+is measured over four back-to-back commands of 64 rows on one X, Y and
+parameter rows, counted from the first doorbell to the acceptance of the
+last write of the fourth command.
+
 FP32 input halves the rate, since a beat holds 8 elements, and FP32 output
 halves it at the write port. E4M3 input is limited to 16 elements a cycle by
 the lanes. The rate for R = 4,096 and L = 16 is measured and reported
