@@ -13,6 +13,7 @@ VEC_F      := rtl/cmx_vec.f
 VEC_SRC    := $(shell cat $(VEC_F))
 VEC_TOP    := cmx_vec_top
 JOBS       ?= $(shell nproc)
+SYNTH_TOPS ?= $(TOP) $(VEC_TOP)
 
 VERILATOR  ?= verilator
 SLANG      ?= slang
@@ -30,7 +31,7 @@ help:
 	@echo "coverage  line, branch and functional coverage from the make test runs"
 	@echo "formal    SymbiYosys proofs at small sizes"
 	@echo "mutants   deliberate one-line faults from dv/mutants.tsv against their tests"
-	@echo "synth     synthesis and timing of DIM 8, the PE, the post lane and DIM 32 (outside CI)"
+	@echo "synth     synthesis and timing of DIM 8, DIM 32 and the vector unit, bottom up (outside CI)"
 	@echo "pnr       place and route of the DIM 8 units on ASAP7 (outside CI)"
 	@echo "gls       DIM 8 netlist from make synth in one top-level test (outside CI)"
 	@echo "xcheck    DIM 8 netlist from X in Icarus, control outputs known after reset (outside CI)"
@@ -159,7 +160,7 @@ GLS_CXXOPT   = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 .PHONY: gls-cells
 
 synth:
-	scripts/flow.sh synth $(BUILD)/syn
+	SYNTH_TOPS="$(SYNTH_TOPS)" scripts/flow.sh synth $(BUILD)/syn
 
 pnr:
 	scripts/flow.sh pnr $(BUILD)/pnr

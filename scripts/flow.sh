@@ -3,8 +3,9 @@
 # flow.sh : ASAP7 synthesis, timing and layout runs
 # ============================================================================
 # Usage: flow.sh synth|pnr OUT
-# pnr reads UNITS (default every unit), PNR_PARALLEL (units at a time, 1)
-# and PNR_CORES (cores per unit, at most 4).
+# synth reads SYNTH_TOPS (default cmx_top cmx_vec_top). pnr reads UNITS
+# (default every unit), PNR_PARALLEL (units at a time, 1) and PNR_CORES
+# (cores per unit, at most 4).
 set -euo pipefail
 
 mode=${1:?usage: flow.sh synth|pnr OUT}
@@ -13,6 +14,7 @@ out=$(cd "$2" && pwd)
 root=$(cd "$(dirname "$0")/.." && pwd)
 config=$root/syn/config.mk
 hier_units=(cmx_pe cmx_post_lane)
+vec_units=(cmx_vec_stats_lane cmx_vec_out_lane)
 layout_units=(cmx_csr cmx_seq cmx_desc_check cmx_rd_mux cmx_agen_a cmx_agen_b cmx_stage_a cmx_stage_b
   cmx_feed cmx_pe cmx_pe_array cmx_post cmx_post_lane cmx_writer)
 layout_dim=8
@@ -185,13 +187,41 @@ synth() {
     fail "synthesis Dim=32 failed, see $out/make_dim32_hier.log"
   require "$(results cmx_dim32_hier)/1_2_yosys.v"
   top_netlist=$out/cmx_dim32_hier_sta.v
-  awk '
-    skip && /^ *\) / { sub(/^ *\) /, ""); print type " " $0; skip = 0; next }
-    skip { next }
-    /^ *(cmx_pe|cmx_post_lane) #\($/ { type = $0; sub(/ #\($/, "", type); skip = 1; next }
-    { print }' "$(results cmx_dim32_hier)/1_2_yosys.v" >"$top_netlist"
+  strip_box_params "cmx_pe|cmx_post_lane" "$(results cmx_dim32_hier)/1_2_yosys.v" >"$top_netlist"
   require "$top_netlist"
   time_netlist dim32_hier cmx_top "${netlists[@]}" "$top_netlist"
+}
+
+strip_box_params() {
+  awk -v boxes="$1" '
+    skip && /^ *\) / { sub(/^ *\) /, ""); print type " " $0; skip = 0; next }
+    skip { next }
+    $0 ~ "^ *(" boxes ") #\\($" { type = $0; sub(/ #\($/, "", type); skip = 1; next }
+    { print }' "$2"
+}
+
+# cmx_vec_top is synthesized in the same way, with its two lane modules as
+# black boxes. orfs and flow_var read the configuration from config, which
+# is set to the vector unit configuration for this function only.
+synth_vec() {
+  local config=$root/syn/cmx_vec/config.mk unit netlists=() top_netlist
+
+  for unit in "${vec_units[@]}"; do
+    echo "flow.sh: synthesis $unit, log $out/make_$unit.log"
+    orfs CMX_TOP="$unit" "$(results "$unit")/1_2_yosys.v" >"$out/make_$unit.log" 2>&1 ||
+      fail "synthesis $unit failed, see $out/make_$unit.log"
+    require "$(results "$unit")/1_2_yosys.v"
+    netlists+=("$(results "$unit")/1_2_yosys.v")
+  done
+
+  echo "flow.sh: synthesis cmx_vec_top hierarchical, log $out/make_vec_hier.log"
+  orfs "$(results cmx_vec_hier)/1_2_yosys.v" >"$out/make_vec_hier.log" 2>&1 ||
+    fail "synthesis cmx_vec_top failed, see $out/make_vec_hier.log"
+  require "$(results cmx_vec_hier)/1_2_yosys.v"
+  top_netlist=$out/cmx_vec_hier_sta.v
+  strip_box_params "cmx_vec_stats_lane|cmx_vec_out_lane" "$(results cmx_vec_hier)/1_2_yosys.v" >"$top_netlist"
+  require "$top_netlist"
+  time_netlist vec_hier cmx_vec_top "${netlists[@]}" "$top_netlist"
 }
 
 # ----------------------------------------------------------------------------
@@ -303,7 +333,15 @@ pnr() {
 }
 
 case $mode in
-  synth) synth ;;
+  synth)
+    for top in ${SYNTH_TOPS:-cmx_top cmx_vec_top}; do
+      case $top in
+        cmx_top) synth ;;
+        cmx_vec_top) synth_vec ;;
+        *) fail "unknown top $top" ;;
+      esac
+    done
+    ;;
   pnr) pnr ;;
   *) fail "unknown mode $mode" ;;
 esac
