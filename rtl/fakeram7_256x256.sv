@@ -10,11 +10,11 @@ module fakeram7_256x256 (
     output logic [255:0] rd_out
 );
 
-  localparam int unsigned Words = 256;
-
+  // The synthesis front end reads this module as the macro's black box, which
+  // must declare ports only, so the word count is written out below.
   // A word that was never written reads as X, which Verilator turns into
   // random bits under its x-initial setting.
-  logic [255:0] mem[Words];
+  logic [255:0] mem[256];
 
   // --------------------------------------------------------------------------
   // Port
