@@ -10,8 +10,8 @@ module fakeram7_256x256 (
     output logic [255:0] rd_out
 );
 
-  // The synthesis front end reads this module as the macro's black box, which
-  // must declare ports only, so the word count is written out below.
+  // The synthesis flow stops on a localparam in this module, which stands in
+  // for the macro there, so the word count is written out below.
   // A word that was never written reads as X, which Verilator turns into
   // random bits under its x-initial setting.
   logic [255:0] mem[256];
