@@ -19,7 +19,7 @@ parameters. The units and their modules are listed in the following table.
      - Modules
      - Job
    * - Sequencer
-     - ``cmx_csr``, ``cmx_seq``, ``cmx_desc_check``
+     - ``cmx_csr``, ``cmx_cmd_ring``, ``cmx_seq``, ``cmx_desc_check``
      - Registers, ring fetch, validation, tile loop, completion, status
        table, interrupt, abort
    * - Operand address generators
@@ -65,7 +65,10 @@ The data path is shown below.
 2 Command broadcast
 ===================
 
-``cmx_seq`` holds the running command's descriptor on ``cmd``. The signals
+The ring fetch, descriptor prefetch, acceptance, retirement and abort
+sequence sit in ``cmx_cmd_ring``, which the vector unit shares. It takes the
+descriptor type as a parameter, and ``cmx_seq`` instantiates it beside the
+tile loop. ``cmx_seq`` holds the running command's descriptor on ``cmd``. The signals
 it sends to every unit are listed in the following table.
 
 .. list-table:: Broadcast signals
