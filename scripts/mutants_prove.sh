@@ -11,7 +11,7 @@ id=${1:?usage: mutants_prove.sh ID}
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants.tsv
 name=row$(printf '%02d' "$id")
-work=$root/build/mutants_eqy/$id
+work=${PROVE_DIR:-$root/build/mutants_eqy}/$id
 limit=${PROVE_TIMEOUT:-1800}
 
 for tool in yosys yosys-abc sby eqy python3; do

@@ -47,9 +47,9 @@ prove_one() {
   esac
 }
 
-run_one() {
+run_row() {
   local id=$1 tree="$out/m$1" result
-  rm -rf "$tree" "$out/prove_$id.status"
+  rm -rf "$tree" "$out/prove_$id.status" "$out/cpu_$id"
   mkdir -p "$tree"
   cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/scripts" "$root/Makefile" "$tree/"
   if ! test_name=$(python3 "$root/scripts/mutants_apply.py" apply "$root/$table" "$id" "$tree"); then
@@ -76,7 +76,13 @@ run_one() {
          rm -rf "$tree/build" ;;
   esac
 }
-export -f run_one prove_one
+# CPU time of each row, its build, run and proof, from the children that it
+# waited for
+run_one() {
+  run_row "$1"
+  times > "$out/cpu_$1"
+}
+export -f run_one run_row prove_one
 export out root table limit
 
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort -n | tee "$out/results.tsv"
@@ -105,5 +111,8 @@ done < "$out/results.tsv"
 
 killed=$(grep -c $'\tkilled' "$out/results.tsv" || true)
 total=$(wc -l < "$out/results.tsv")
-echo "mutants: $killed of $total killed, $bad neither killed, proved equivalent nor waived"
+cpu=$(for id in "${ids[@]}"; do tail -n 1 "$out/cpu_$id" 2>/dev/null; done | tr 'ms' '  ' |
+      awk '{ total += 60 * $1 + $2 + 60 * $3 + $4 } END { printf "%.0f", total / 60 }')
+echo "mutants: $killed of $total killed, $bad neither killed, proved equivalent nor waived," \
+     "${cpu:-0} CPU minutes"
 [ "$bad" -eq 0 ]
