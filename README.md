@@ -7,6 +7,12 @@ accumulation, fed from a 2 MiB scratchpad through two 256-bit read ports, and
 writes requantized results through one 256-bit write port. Software drives it
 through a 64-entry command ring and a 32-bit AXI4-Lite register slave.
 
+The repository also holds the companion vector unit, `cmx_vec_top`, a block
+of its own that runs row-wise softmax, LayerNorm and RMSNorm over FP32, BF16
+or E4M3 rows in the same scratchpad. It has the same ports, the same ring,
+registers and status table, and shares the matrix engine's common modules.
+Both blocks are described below, the matrix engine first.
+
 ```
  AXI4-Lite --> cmx_csr <--> cmx_seq --tile tokens--> cmx_agen_a --> cmx_rd_mux --> read port A
                   |             |  \                                 (descriptor reads share it)
@@ -19,6 +25,18 @@ through a 64-entry command ring and a 32-bit AXI4-Lite register slave.
                                 +--tile tokens--> cmx_post <-- drain -- cmx_pe_array <--------+
                                                      |
                                                      +--> cmx_writer --> write port
+```
+
+```
+ AXI4-Lite --> cmx_csr <--> cmx_vec_seq --row jobs--> cmx_vec_agen A --> cmx_rd_mux --> read port A
+                  |        (cmx_cmd_ring)  \                        (descriptor reads share it)
+                 irq            |           +--row jobs, parameter load--> cmx_vec_agen B --> read port B
+                                |
+   rsp A --> response FIFO --> cmx_vec_unpack --> cmx_vec_stats --> cmx_vec_rowmath --statistics FIFO--+
+   rsp B --> response FIFO --> cmx_vec_unpack --+--> cmx_vec_params (gamma, beta)                     |
+                                                +--> cmx_vec_out (16 lanes, output buffer) <-----------+
+                                                        |
+                                                        +--> cmx_vec_writer --> write port
 ```
 
 ## Features
@@ -43,16 +61,37 @@ through a 64-entry command ring and a 32-bit AXI4-Lite register slave.
   registered copies of bounded load, and the status table and the DIM 32 B
   row FIFO sit on ASAP7 register-file macros.
 
+Vector unit (`cmx_vec_top`):
+
+- SOFTMAX with a base-2 scale and an optional causal mask with a signed
+  offset, LAYERNORM with gamma and beta, and RMSNORM with gamma, over rows
+  of up to 65,536 elements (8,192 for the norms) and up to 65,536 rows.
+- Every pairing of FP32, BF16 and E4M3 input and output, with round to
+  nearest even and saturation counts at the output.
+- An internal float with the FP32 significand and a 10-bit exponent after
+  the input decode, so no finite input overflows or flushes before the
+  output. exp2, reciprocal and reciprocal square root are specified bit for
+  bit, and the row sums are exact scaled accumulators, so a reference model
+  reproduces every result.
+- Two passes per row: statistics on read port A with an online running
+  maximum, output on read port B up to 64 rows behind, 32-beat response
+  FIFOs with credit on pop, and an output buffer with a credit per entry.
+- Both NaN policies, read-error suppression per row, in-place operation with
+  an equal or narrower output, abort and reset as in the matrix engine.
+- Its own `ID`, `CONFIG` and empty-row counter, and the register header
+  `sw/cmx_vec_regs.h`.
+
 The external behaviour is specified in `doc/interface.rst`, the unit
 contracts in `doc/microarchitecture.rst`, and the review findings with the
 tests that cover them in `doc/design_review.rst`. Software uses
-`sw/cmx_regs.h`.
+`sw/cmx_regs.h`. The vector unit is specified in `doc/vec_interface.rst`
+and its units in `doc/vec_microarchitecture.rst`.
 
 ## Repository
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, file list `cmx.f`, Verilator waivers `lint.vlt` |
+| `rtl/` | RTL, file lists `cmx.f` (matrix engine) and `cmx_vec.f` (vector unit), Verilator waivers `lint.vlt` |
 | `dv/` | Testbench (`tb/`), tests (`tests/`), unit testbenches (`unit/`), C reference model (`model/`), NumPy and FP8 checkers (`py/`), formal harnesses (`formal/`) and their simulation checkers (`bind/`), netlist X check (`gls/`), coverage exclusions, mutant table |
 | `doc/` | Specification, microarchitecture, design review |
 | `syn/` | ASAP7 flow configuration, block configurations and constraints |
