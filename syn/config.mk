@@ -65,10 +65,9 @@ endif
 # the status table (two fakeregfile_64x64) and the B row FIFO at Dim 32 (six
 # fakeregfile_32x46). The synthesis front end takes each macro named in
 # ADDITIONAL_LIBS as a black box and ignores its simulation model. The
-# operand slots of cmx_stage_a give up one byte column across all rows each
-# cycle and cannot be a RAM, so they stay flops. At 32,768 bits (Dim 32,
-# four words of 8,192 bits) they are the largest inferred memory, and the
-# limit is set to them so that any larger array stops synthesis.
+# operand slots of cmx_stage_a are byte shift registers in flops and are no
+# longer inferred as a memory. The limit stays at their former 32,768 bits,
+# an upper bound that stops synthesis if a larger array falls back to flops.
 export ADDITIONAL_LEFS       = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
                                $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
                                $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
