@@ -1,5 +1,5 @@
 # ============================================================================
-# row64.sby : cmx_vec_stats_lane reset value of flush_q, miter from reset
+# row64.sby : cmx_vec_stats_lane reset of flush_q, miter with cut units
 # ============================================================================
 [options]
 mode prove
@@ -9,24 +9,77 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS cmx_pkg.sv cmx_vec_pkg.sv cmx_fp_imul.sv cmx_fp_mul.sv cmx_fp_add.sv cmx_fp_exp2.sv cmx_fp_ceil.sv cmx_fp_to_fixed.sv gold.sv gate.sv miter.sv --top miter
+read_slang -D SYNTHESIS cmx_pkg.sv cmx_vec_pkg.sv unit_cut.sv gold.sv gate.sv miter.sv --top miter
 prep -top miter
-memory_map -rom-only
 flatten
 opt_merge -share_all
+cutpoint -blackbox
 opt -fast
 
 [files]
 cmx_pkg.sv gold/rtl/cmx_pkg.sv
 cmx_vec_pkg.sv gold/rtl/cmx_vec_pkg.sv
-cmx_fp_imul.sv gold/rtl/cmx_fp_imul.sv
-cmx_fp_mul.sv gold/rtl/cmx_fp_mul.sv
-cmx_fp_add.sv gold/rtl/cmx_fp_add.sv
-cmx_fp_exp2.sv gold/rtl/cmx_fp_exp2.sv
-cmx_fp_ceil.sv gold/rtl/cmx_fp_ceil.sv
-cmx_fp_to_fixed.sv gold/rtl/cmx_fp_to_fixed.sv
 gold.sv gold/rtl/cmx_vec_stats_lane.sv
 gate.sv gate/rtl/cmx_vec_stats_lane.sv
+
+[file unit_cut.sv]
+(* blackbox *)
+module cmx_fp_mul
+  import cmx_pkg::*;
+  import cmx_vec_pkg::*;
+(
+    input  logic    clk,
+    input  cmx_vf_t a,
+    input  cmx_vf_t b,
+    output cmx_vf_t product
+);
+endmodule
+
+(* blackbox *)
+module cmx_fp_add
+  import cmx_pkg::*;
+  import cmx_vec_pkg::*;
+(
+    input  logic    clk,
+    input  cmx_vf_t a,
+    input  cmx_vf_t b,
+    output cmx_vf_t sum
+);
+endmodule
+
+(* blackbox *)
+module cmx_fp_exp2
+  import cmx_pkg::*;
+  import cmx_vec_pkg::*;
+(
+    input  logic    clk,
+    input  cmx_vf_t d,
+    output cmx_vf_t result
+);
+endmodule
+
+(* blackbox *)
+module cmx_fp_ceil
+  import cmx_pkg::*;
+  import cmx_vec_pkg::*;
+(
+    input  logic    clk,
+    input  cmx_vf_t t,
+    output cmx_vf_t result
+);
+endmodule
+
+(* blackbox *)
+module cmx_fp_to_fixed
+  import cmx_pkg::*;
+  import cmx_vec_pkg::*;
+(
+    input  logic               clk,
+    input  cmx_vf_t            v,
+    input  logic signed [11:0] scale,
+    output logic signed [41:0] term
+);
+endmodule
 
 [file miter.sv]
 module miter
@@ -54,8 +107,6 @@ module miter
   localparam int unsigned TDelay = MaxStage + 1 - FpMulLatency;
   localparam int unsigned SmDelay = FpAddLatency + FpExp2Latency + FpToFixedLatency;
   localparam int unsigned NmDelay = FpToFixedLatency;
-  localparam int unsigned SideStages = 8;
-  localparam int unsigned Slices = 2;
 
   typedef struct packed {
     logic                             kfin_valid;
@@ -210,88 +261,52 @@ module miter
     end
   end
 
-  // Arithmetic units
+  // ==========================================================================
+  // Unit contract
+  // ==========================================================================
+  // The arithmetic units are cut. Each is a pure pipeline, so its outputs in
+  // the two copies agree when its inputs agreed one unit latency earlier.
+  // The lines start set because the unit flops, which have no reset, power
+  // up equal in both copies like every other flop here.
+  logic [    FpMulLatency:1] mul_same_q   = '1;
+  logic [    FpAddLatency:1] add_same_q   = '1;
+  logic [   FpCeilLatency:1] ceil_same_q  = '1;
+  logic [   FpExp2Latency:1] exp_same_q   = '1;
+  logic [FpToFixedLatency:1] fix_a_same_q = '1;
+  logic [FpToFixedLatency:1] fix_b_same_q = '1;
+
+  always_ff @(posedge clk) begin
+    mul_same_q <= {mul_same_q[FpMulLatency-1:1],
+                   u_gold.mul_a == u_gate.mul_a && u_gold.mul_b == u_gate.mul_b};
+    add_same_q <= {add_same_q[FpAddLatency-1:1],
+                   u_gold.add_a == u_gate.add_a && u_gold.add_b == u_gate.add_b};
+    ceil_same_q <= {u_gold.mul_out == u_gate.mul_out};
+    exp_same_q <= {exp_same_q[FpExp2Latency-1:1], u_gold.add_out == u_gate.add_out};
+    fix_a_same_q <= {fix_a_same_q[FpToFixedLatency-1:1],
+                     u_gold.fix_a_value == u_gate.fix_a_value &&
+                     u_gold.fix_a_scale == u_gate.fix_a_scale};
+    fix_b_same_q <= {fix_b_same_q[FpToFixedLatency-1:1],
+                     u_gold.fix_b_value == u_gate.fix_b_value &&
+                     u_gold.fix_b_scale == u_gate.fix_b_scale};
+  end
+
   always_comb begin
-    `SAME(u_mul.s1_exp)
-    `SAME(u_mul.s1_high_part)
-    `SAME(u_mul.s1_low_part)
-    `SAME(u_mul.s1_sign)
-    `SAME(u_mul.s1_nan)
-    `SAME(u_mul.s1_zero)
-    `SAME(u_mul.s1_inf)
-    `SAME(u_mul.s2_exp)
-    `SAME(u_mul.s2_sig)
-    `SAME(u_mul.s2_round)
-    `SAME(u_mul.s2_sticky)
-    `SAME(u_mul.s2_sign)
-    `SAME(u_mul.s2_nan)
-    `SAME(u_mul.s2_zero)
-    `SAME(u_mul.s2_inf)
-    `SAME(u_mul.product)
-    `SAME(u_add.s1_sign)
-    `SAME(u_add.s1_exp)
-    `SAME(u_add.s1_large_sig)
-    `SAME(u_add.s1_small_sig)
-    `SAME(u_add.s1_shift)
-    `SAME(u_add.s1_subtract)
-    `SAME(u_add.s1_zero_sign)
-    `SAME(u_add.s1_nan)
-    `SAME(u_add.s1_inf)
-    `SAME(u_add.s1_inf_sign)
-    `SAME(u_add.s2_sum)
-    `SAME(u_add.s2_sign)
-    `SAME(u_add.s2_exp)
-    `SAME(u_add.s2_zero_sign)
-    `SAME(u_add.s2_nan)
-    `SAME(u_add.s2_inf)
-    `SAME(u_add.s2_inf_sign)
-    `SAME(u_add.s3_sig)
-    `SAME(u_add.s3_round)
-    `SAME(u_add.s3_sticky)
-    `SAME(u_add.s3_sign)
-    `SAME(u_add.s3_exp)
-    `SAME(u_add.s3_exact_zero)
-    `SAME(u_add.s3_zero_sign)
-    `SAME(u_add.s3_nan)
-    `SAME(u_add.s3_inf)
-    `SAME(u_add.s3_inf_sign)
-    `SAME(u_add.sum)
-    `SAME(u_ceil.result)
-    `SAME(u_fix_a.s1_magnitude)
-    `SAME(u_fix_a.s1_sign)
-    `SAME(u_fix_a.term)
-    `SAME(u_fix_b.s1_magnitude)
-    `SAME(u_fix_b.s1_sign)
-    `SAME(u_fix_b.term)
-    `SAME(u_exp2.s1_int)
-    `SAME(u_exp2.s1_index)
-    `SAME(u_exp2.s1_rem)
-    `SAME(u_exp2.s1_nan)
-    `SAME(u_exp2.s1_huge)
-    `SAME(u_exp2.s1_tiny)
-    `SAME(u_exp2.result)
-    `SAME(u_exp2.u_c2_q3.s1_addend)
-    `SAME(u_exp2.u_c2_q3.result)
-    `SAME(u_exp2.u_c1_q2.s1_addend)
-    `SAME(u_exp2.u_c1_q2.result)
-    `SAME(u_exp2.u_q1.s1_addend)
-    `SAME(u_exp2.u_q1.result)
-    `SAME(u_exp2.u_z.s1_addend)
-    `SAME(u_exp2.u_z.result)
-    for (int i = 0; i < SideStages; i++) begin
-      `SAME(u_exp2.side_int[i])
-      `SAME(u_exp2.side_table[i])
-      `SAME(u_exp2.side_rem[i])
-      `SAME(u_exp2.side_nan[i])
-      `SAME(u_exp2.side_huge[i])
-      `SAME(u_exp2.side_tiny[i])
-    end
-    for (int i = 0; i < Slices; i++) begin
-      `SAME(u_exp2.u_c2_q3.s1_part[i])
-      `SAME(u_exp2.u_c1_q2.s1_part[i])
-      `SAME(u_exp2.u_q1.s1_part[i])
-      `SAME(u_exp2.u_z.s1_part[i])
-    end
+    if (mul_same_q[FpMulLatency]) assume (u_gold.mul_out == u_gate.mul_out);
+    if (add_same_q[FpAddLatency]) assume (u_gold.add_out == u_gate.add_out);
+    if (ceil_same_q[FpCeilLatency]) assume (u_gold.ceil_out == u_gate.ceil_out);
+    if (exp_same_q[FpExp2Latency]) assume (u_gold.exp_out == u_gate.exp_out);
+    if (fix_a_same_q[FpToFixedLatency]) assume (u_gold.fix_a_term == u_gate.fix_a_term);
+    if (fix_b_same_q[FpToFixedLatency]) assume (u_gold.fix_b_term == u_gate.fix_b_term);
+  end
+
+  // Unit inputs agree in every cycle
+  always_comb begin
+    assert (mul_same_q == '1);
+    assert (add_same_q == '1);
+    assert (ceil_same_q == '1);
+    assert (exp_same_q == '1);
+    assert (fix_a_same_q == '1);
+    assert (fix_b_same_q == '1);
   end
 
   // ==========================================================================
