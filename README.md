@@ -126,17 +126,23 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 
 ## Measured results
 
-This is release 1.0 (`CHANGELOG.rst`). The block was built, simulated and
-synthesized at DIM 32 and DIM 8, its DIM 8 netlist passed the gate-level
-test and the X check, and it was laid out unit by unit at DIM 8. The layouts
-of two units did not complete, and the unit boundaries are not timed
-together (Known issues).
+The matrix engine is at release 1.0 (`CHANGELOG.rst`). Since then its
+transpose buffer was rebuilt, its ring, retirement and abort logic moved
+into a module it shares with the vector unit, and its layout constraints
+were changed to hold budgets that compose across unit boundaries. The
+vector unit is new: every unit is in RTL and runs in the top-level tests,
+its targets are measured, and its synthesis meets 400 MHz. Its coverage,
+formal proofs and layout are not done yet (Known issues).
 
-The figures below were measured with the make target named in each row. The
-CI figures come from one `.ci/run` on a clean clone of revision bd6f346 with
-an empty HOME and `CI_JOBS=3`, on an eight-core machine that was routing a
-layout beside it. It passed in 34 minutes (103 CPU minutes). The commits
-after it change documents only.
+The figures below were measured with the make target named in each row.
+The CI figures come from `.ci/run` on clean clones with an empty HOME, on
+an eight-core machine that was building and routing other work beside it.
+On revision 923312f (`CI_JOBS=4`) lint, elab, test, coverage and formal
+passed in 41 minutes; its mutant step was stopped, because seven rows of
+that revision's table were still open and were closed in later commits by
+proofs. The run of the final revision is given below the tables.
+
+Matrix engine:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -145,23 +151,43 @@ after it change documents only.
 | Malformed descriptor, empty ring, doorbell to status | at most 16 cycles | 16 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Malformed descriptor behind a running command | at most 16 cycles | at most 3 cycles | `make test` (`desc_budget`, `err_precedence`) |
 | Abort to `ABORT_DONE` under traffic | at most 300 cycles | at most 14 cycles | `make test` (`abort_sweep`) |
-| Top-level, unit and model tests | all pass | 137 passed, 0 failed | `make test` |
-| Line coverage of the RTL (Verilator line points) | at least 90% | 442 of 445, 99.3% | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 477 of 478, 99.8% | `make coverage` |
+| Line coverage of the RTL (Verilator line points) | at least 90% | 447 of 450, 99.3% | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 481 of 482, 99.8% | `make coverage` |
 | Functional cover points of the test plan | every bin | 168 of 168 bins | `make coverage` |
 | Formal proofs | all pass | 8 passed, 0 failed | `make formal` |
-| Deliberate test bugs (mutants) | every one caught, proved equivalent or waived | 24 caught, 4 proved equivalent, 2 waived | `make mutants` |
-| DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 326,846 cells, 43,670 um2, worst slack +150.9 ps | `make synth` (revision ebf46d9) |
-| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,070,413 cells, 389,829 um2, worst slack +556.6 ps | `make synth` (revision ebf46d9) |
-| DIM 8 netlist in the top-level test `gls_gemm` | pass | pass, 3 commands retired in 409 cycles, as in the RTL | `make gls` (netlist of revision ebf46d9) |
-| DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision ebf46d9) |
-| DIM 8 unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | passed for 12 of the 14 units (`cmx_agen_a`, `cmx_agen_b`, `cmx_rd_mux`, `cmx_csr`, `cmx_seq`, `cmx_desc_check`, `cmx_stage_b`, `cmx_feed`, `cmx_pe`, `cmx_post` with its lane blocks, `cmx_post_lane`, `cmx_writer`) and both hardened blocks. `cmx_stage_a` and `cmx_pe_array` did not finish detailed routing (Known issues). | `make pnr` (revisions in `syn/README.rst`) |
+| DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 328,872 cells, 43,710 um2, worst slack +94.6 ps | `make synth` (revision bdfb9a2) |
+| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,075,255 cells, 390,531 um2, worst slack +556.6 ps | `make synth` (revision bdfb9a2) |
+| DIM 8 netlist in the top-level test `gls_gemm` | pass | pass, 3 commands retired in 409 cycles, as in the RTL | `make gls` (netlist of revision bdfb9a2) |
+| DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision bdfb9a2) |
+| DIM 8 unit layouts under the composing hold budget, WC and BC | routed, no DRC violation, no negative setup or hold slack | only the `cmx_pe` block of `cmx_pe_array` passed (revision 4857bc9); no other unit completed (Known issues) | `make pnr` (`syn/README.rst` section 6.5) |
 
-`make test-util` ran the two utilization tests alone on a clean clone of
-revision be0867f, which has the same RTL and testbench for them, and gave
-99.70% and 79.27% (2 passed, 0 failed). `syn/README.rst`
-gives the synthesis, layout and gate-level figures in full, and the formal
-proofs are listed in section 11 of `doc/microarchitecture.rst`.
+Vector unit (rates are elements over 16 per cycle, from the first doorbell
+to the acceptance of the last write):
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| SOFTMAX BF16, R = 64, L = 4,096, stall-free | at least 90% | 97.77% | `make test` (`vec_rate_long`) |
+| The same with 20% random read stalls | at least 70% | 77.96% | `make test` (`vec_rate_long_stall`) |
+| SOFTMAX BF16, R = 1,024, L = 256, stall-free | at least 90% | 99.19% | `make test` (`vec_rate_mid`) |
+| The same with 20% random read stalls | at least 70% | 78.99% | `make test` (`vec_rate_mid_stall`) |
+| LAYERNORM BF16 with gamma and beta, R = 256 (four commands of 64 rows), L = 4,096, stall-free | at least 90% | 96.62% | `make test` (`vec_rate_norm`) |
+| The same with 20% random read stalls | at least 70% | 77.20% | `make test` (`vec_rate_norm_stall`) |
+| SOFTMAX BF16, R = 4,096, L = 16, stall-free and with stalls | reported only | 87.99%, 76.69% | `make test` (`vec_rate_short`, `vec_rate_short_stall`) |
+| Malformed descriptor, empty ring, doorbell to status | at most 16 cycles | 16 cycles | `make test` (`vec_desc_budget`) |
+| Malformed descriptor behind a running command, 20% stalls | at most 16 cycles | at most 3 cycles | `make test` (`vec_desc_budget`) |
+| Abort to `ABORT_DONE` under traffic, no write after it | at most 300 cycles | at most 37 cycles | `make test` (`vec_abort_traffic`, `vec_abort_points`) |
+| Hierarchical synthesis of `cmx_vec_top`, slow corner, 400 MHz | no negative slack | 1,248,301 cells, 180,920 um2, worst slack +756.4 ps, largest fanout 2,697 (`rst_n_sync`) | `make synth` (revision 8de4582) |
+
+Both blocks:
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Top-level, unit and model tests of both blocks | all pass | 193 passed, 0 failed (revision 923312f) | `make test` |
+| Deliberate test bugs (mutants), 30 per block | every one caught, proved equivalent or waived | matrix engine: 24 caught, 4 proved equivalent (rows 1, 2, 16, 31), 2 waived; vector unit: 22 caught, 6 proved equivalent (rows 45, 47, 56, 58, 63, 64), 2 waived (each row run once on its own, see below) | `make mutants` |
+
+`syn/README.rst` gives the synthesis, layout and gate-level figures in
+full, and the formal proofs are listed in section 11 of
+`doc/microarchitecture.rst`.
 
 ## Verification
 
@@ -216,22 +242,39 @@ reaches the array before the PEs have taken a flush. Each property is also
 a concurrent assertion, in `dv/bind` or, for the flush gap, at the end of
 `cmx_feed`, which every simulation build compiles.
 
-The mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, one line
-each, drawn across the units. `make mutants` applies each to a copy and runs
+The vector unit's testbench (`dv/tb/tb_vec_top.sv`) shares the scratchpad
+port models, the register and ring driver (`dv/tb/tb_ring_env.svh`) and the
+scratchpad images of the C side (`dv/model/cmx_spad.c`) with the matrix
+engine. Its tests (`dv/tests/tests_vec_*.svh`) run every operation in every
+format pairing, both NaN policies, masks, in-place commands, the corners of
+its design review, read errors on either port, write backpressure,
+aborts, resets in mid-traffic with an access in the first cycle after, and
+the rate targets. Every status entry and written byte is checked against the
+vector model (`dv/model/cmx_vec_model.c`, written from
+`doc/vec_interface.rst`), and `dv/py/check_vec.py` recomputes every result
+of the commands retired `OK` in float64, with ml-dtypes for BF16 and E4M3,
+against the error bounds of section 7.13 of that document. The arithmetic
+units, the statistics path and the output path have unit testbenches of
+their own, each against its own reference.
+
+The mutant table `dv/mutants.tsv` holds 30 deliberate test bugs for each
+block, one line each, drawn across the units of the block by
+`scripts/mutants_draw.sh`. `make mutants` applies each to a copy and runs
 its test, and the equivalence proof of a surviving row marked equivalent
-(`dv/mutants_eqy`) runs in the same slot. In the CI run 24 were caught by a
-test, rows 1, 2, 7 and 16 were proved equivalent, and rows 8 and 24 are
-waived with the reason given in the table.
+(`dv/mutants_eqy`) runs in the same slot. Rows 3, 7, 10 and 11 left the
+table when the ring logic moved into `cmx_cmd_ring`, because their lines
+were gone, and four matrix rows were drawn in their place. The table gives
+the test that catches each row, the proof, or the reason for a waiver
+(rows 8 and 24 of the matrix engine, rows 59 and 60 of the vector unit).
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Layout of `cmx_stage_a` | Not routed after two runs. The second completed placement and CTS and was stopped by the kernel for memory (10.3 GB) at 80% of the first detailed-routing iteration, with 6,878 violations and rising (`syn/README.rst` section 6.5). |
-| Layout of `cmx_pe_array` | Not routed after five runs. The first two failed hold after CTS (by up to 1,219.7 ps, then 487.6 ps at the PE `flush` pins). The third repaired hold in CTS with 350 buffers and routed globally. The fourth and fifth resumed its detailed routing, and the best, the fifth, reached 82 violations after three iterations before the router grew to 24.3 GB in the fourth and the kernel stopped it for memory (`syn/README.rst` section 6.5). |
+| Layout of `cmx_stage_a` | Not routed. Before the new transpose, two runs did not route (the second had 6,878 violations at 80% of the first detailed-routing iteration when the kernel stopped it for memory). The new transpose (revision bdfb9a2), whose columns leave from a fixed byte through a 3:1 select, was placed and taken through CTS with no hold violation under the composing budget, and its global routing was not finished when the run ended (`syn/README.rst` section 6.5). |
+| Layout of `cmx_pe_array` | Not routed. Five runs before the PE grid: the best reached 82 violations before the router grew to 24.3 GB. With the PE blocks on a fixed grid, their pins facing their neighbours and the composing budget (revision 4857bc9), the `cmx_pe` block passed and the array had 314 violations at 40% of the first iteration, against 1,991 at 70% before, but the router's memory still grows with its progress (8.7 GB at 40%, the same on two and three threads). Two such routes were stopped by a memory guard on a loaded machine, so neither is a completed attempt (`syn/README.rst` section 6.5). |
 | Layout of DIM 32 and of `cmx_top` | Not laid out. `cmx_top` is about 327,000 cells at DIM 8, past what the flow routes here, so layout runs unit by unit, and the reset synchronizer and the glue of `cmx_top` are in no unit run. The slack of the distributed control after buffering is known from synthesis only. |
-| Hold across unit boundaries | Each unit layout credits its neighbours with the 125 ps minimum port delay, so a path from a flop of one unit to a flop of the next is not checked for hold by either run. Two single-flop units that passed their own checks had +21.4 ps when joined and -1.6 ps with 23 ps of clock skew (design review finding 16). `cmx_feed` drives the flag registers of PE (0, 0) this way. It needs a layout of `cmx_top` with propagated clocks or budgets that add up across a boundary (`syn/README.rst` section 3). |
-| Layouts and port delays | The unit layouts of revisions b0080e7, 50b68ac and dc6356f took the port delays of the SDC from the ideal clock edge. Later layouts take them from the clock at a register of the unit, which models neighbouring units on the same balanced clock tree (`syn/README.rst` section 3). |
+| Layouts under the composing hold budget | Every output now supplies a 50 ps hold budget and every input assumes no more, with a 25 ps hold uncertainty for the skew between units (`syn/README.rst` section 3.1, design review finding 16). Under these constraints only the `cmx_pe` block has been laid out. Every other matrix engine unit and block must be laid out again; the runs started were stopped for host memory or had not finished when the machine was needed for other work. The earlier layouts of 12 of the 14 units passed under the former constraints, which did not compose across unit boundaries. |
 | Flip-flop models of `make gls` | The gate-level test runs the ASAP7 flip-flops as behavioural models (`dv/gls/asap7_seq.v`), because Verilator 5.052 runs the vendor UDP tables so that one clock edge can pass a value through two flops in series. The models follow the cell function but leave out X values, timing checks and the release of one asynchronous input while the other is low (every such flop of the netlist ties one of them). `make xcheck` runs the vendor flip-flops in Icarus. |
 | Flush gap in simulation | No test offers a wavefront column within three cycles of a flush, so the launch hold of `cmx_feed` is checked by the bounded drain proof, and its concurrent assertion never meets the case it guards in simulation. |
 | Register-file write mask | `wmask_in` of the macros is taken as active high and tied to all ones. Neither the liberty nor the LEF view of the platform states its polarity, and the platform Verilog of `fakeregfile_32x46` never reads it. |
@@ -242,5 +285,10 @@ waived with the reason given in the table.
 | Review finding covered in part | Finding 11 (counter saturation) is covered by the counter proof and assertions, as no simulation reaches 2^32 events. |
 | Random ranges | The random generators draw GEMM sizes up to 3 x DIM and K up to 200, and CONV dilation up to 2. Long K, large M and N, wide kernels with dilation, random read faults, aborts in the drain and random resets are reached by the `sweep_*` tests, and in-place GEMM and regions at the scratchpad end by directed tests only. A sweep of 1,744 further seeds of the random tests ran at DIM 8 only, on the revision that added the `sweep_*` tests, and found no failure. |
 | Checker declarations | Tests that abort or reset declare the commands that must complete, so their checker counts are lower bounds |
-| Mutant rows 8 and 24 | Waived as equivalent without a proof (reasons in `dv/mutants.tsv`). Row 4 keeps its fault on a line whose signal name changed after the draw. |
-| CI time | `.ci/run` took 34 minutes with `CI_JOBS=3` (103 CPU minutes) on an eight-core machine that was routing a layout beside it, against an aim of half an hour. It was not timed on a two-core machine. |
+| Mutant waivers | Rows 8 and 24 (matrix engine) and 59 and 60 (vector unit) are waived as equivalent without a proof, with the reasons in `dv/mutants.tsv`. Rows 31, 45, 47 and 56 are proved equivalent only under a stated input assumption of their module (`dv/mutants_eqy/README.rst`). Row 4 keeps its fault on a line whose signal name changed after the draw. |
+| CI time | Not yet timed on the final revision or on a two-core machine. The partial run on revision 923312f took 41 minutes to the end of `make formal` with `CI_JOBS=4` on a loaded eight-core machine, against an aim of half an hour. |
+| Vector unit coverage and formal | Not measured yet. `make coverage` gives the matrix engine's figures and says that the vector unit is not measured, and `make formal` has no vector unit proof (rows finished in order and once, no write outside Y, credits never overrun, progress within a bound). |
+| Vector unit layout | Not laid out. Its synthesis is hierarchical, with the statistics and output lanes (about 30,000 cells each, 16 of each) mapped once as black boxes. The broadcast registers of `cmx_vec_out` (`scale_q`, `factor_q`, `offset_q`) drive up to 144 pins each and carry the worst path of the synthesis. |
+| Vector unit area | Every statistics lane and every output lane has its own exp2 unit, 32 in all, about 530,000 cells, since each lane takes one element a cycle. |
+| Vector unit numerics | For SOFTMAX inputs near the top of the FP32 range, rounding t = c x to 24 bits can move a weight by a large factor, so the error bound of `doc/vec_interface.rst` section 7.13 is met but says little there. |
+| Random ranges of the vector unit | The random vector tests run on three seeds each (`vec_rand`, `vec_rand_stall`); no wider seed sweep was run. |
