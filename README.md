@@ -140,7 +140,7 @@ an eight-core machine that was building and routing other work beside it.
 On revision 923312f (`CI_JOBS=4`) lint, elab, test, coverage and formal
 passed in 41 minutes; its mutant step was stopped, because seven rows of
 that revision's table were still open and were closed in later commits by
-proofs. The run of the final revision is given below the tables.
+proofs. The final revision 0ce10ef passed the whole `.ci/run` (lint, elab, test, coverage, formal and mutants) in 36 minutes with `CI_JOBS=8` (150 CPU minutes), started with the compiler cache of the earlier run copied into its build folder, which the mutant builds use.
 
 Matrix engine:
 
@@ -182,8 +182,8 @@ Both blocks:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Top-level, unit and model tests of both blocks | all pass | 193 passed, 0 failed (revision 923312f) | `make test` |
-| Deliberate test bugs (mutants), 30 per block | every one caught, proved equivalent or waived | matrix engine: 24 caught, 4 proved equivalent (rows 1, 2, 16, 31), 2 waived; vector unit: 22 caught, 6 proved equivalent (rows 45, 47, 56, 58, 63, 64), 2 waived (each row run once on its own, see below) | `make mutants` |
+| Top-level, unit and model tests of both blocks | all pass | 193 passed, 0 failed | `make test` |
+| Deliberate test bugs (mutants), 30 per block | every one caught, proved equivalent or waived | matrix engine: 24 caught, 4 proved equivalent (rows 1, 2, 16, 31), 2 waived; vector unit: 22 caught, 6 proved equivalent (rows 45, 47, 56, 58, 63, 64), 2 waived | `make mutants` |
 
 `syn/README.rst` gives the synthesis, layout and gate-level figures in
 full, and the formal proofs are listed in section 11 of
@@ -286,7 +286,7 @@ the test that catches each row, the proof, or the reason for a waiver
 | Random ranges | The random generators draw GEMM sizes up to 3 x DIM and K up to 200, and CONV dilation up to 2. Long K, large M and N, wide kernels with dilation, random read faults, aborts in the drain and random resets are reached by the `sweep_*` tests, and in-place GEMM and regions at the scratchpad end by directed tests only. A sweep of 1,744 further seeds of the random tests ran at DIM 8 only, on the revision that added the `sweep_*` tests, and found no failure. |
 | Checker declarations | Tests that abort or reset declare the commands that must complete, so their checker counts are lower bounds |
 | Mutant waivers | Rows 8 and 24 (matrix engine) and 59 and 60 (vector unit) are waived as equivalent without a proof, with the reasons in `dv/mutants.tsv`. Rows 31, 45, 47 and 56 are proved equivalent only under a stated input assumption of their module (`dv/mutants_eqy/README.rst`). Row 4 keeps its fault on a line whose signal name changed after the draw. |
-| CI time | Not yet timed on the final revision or on a two-core machine. The partial run on revision 923312f took 41 minutes to the end of `make formal` with `CI_JOBS=4` on a loaded eight-core machine, against an aim of half an hour. |
+| CI time | `.ci/run` of revision 0ce10ef took 36 minutes with `CI_JOBS=8` (150 CPU minutes) on an eight-core machine, with a warm compiler cache for the mutant builds, against an aim of half an hour. On a two-core machine that is about 75 minutes or more, inside the 120-minute limit only if the CPU minutes hold; it was not timed there. The 30 vector mutant rows add about 70 CPU minutes. |
 | Vector unit coverage and formal | Not measured yet. `make coverage` gives the matrix engine's figures and says that the vector unit is not measured, and `make formal` has no vector unit proof (rows finished in order and once, no write outside Y, credits never overrun, progress within a bound). |
 | Vector unit layout | Not laid out. Its synthesis is hierarchical, with the statistics and output lanes (about 30,000 cells each, 16 of each) mapped once as black boxes. The broadcast registers of `cmx_vec_out` (`scale_q`, `factor_q`, `offset_q`) drive up to 144 pins each and carry the worst path of the synthesis. |
 | Vector unit area | Every statistics lane and every output lane has its own exp2 unit, 32 in all, about 530,000 cells, since each lane takes one element a cycle. |
