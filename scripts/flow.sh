@@ -4,8 +4,8 @@
 # ============================================================================
 # Usage: flow.sh synth|pnr OUT
 # synth reads SYNTH_TOPS (default cmx_top cmx_vec_top). pnr reads UNITS
-# (default every unit), PNR_PARALLEL (units at a time, 1) and PNR_CORES
-# (cores per unit, at most 4).
+# (default every unit of both blocks), PNR_PARALLEL (units at a time, 1)
+# and PNR_CORES (cores per unit, at most 4).
 set -euo pipefail
 
 mode=${1:?usage: flow.sh synth|pnr OUT}
@@ -17,6 +17,8 @@ hier_units=(cmx_pe cmx_post_lane)
 vec_units=(cmx_vec_stats_lane cmx_vec_out_lane)
 layout_units=(cmx_csr cmx_seq cmx_desc_check cmx_rd_mux cmx_agen_a cmx_agen_b cmx_stage_a cmx_stage_b
   cmx_feed cmx_pe cmx_pe_array cmx_post cmx_post_lane cmx_writer)
+vec_layout_units=(cmx_vec_stats cmx_vec_out cmx_vec_seq cmx_vec_desc_check cmx_vec_agen cmx_vec_unpack
+  cmx_vec_rowmath cmx_vec_params cmx_vec_writer cmx_ram_fifo)
 layout_dim=8
 
 fail() {
@@ -229,7 +231,16 @@ synth_vec() {
 # ----------------------------------------------------------------------------
 # Each unit runs under its own DESIGN_NICKNAME, so units can run side by
 # side in one WORK_HOME. A block is laid out first under its parent and
-# checked like a unit.
+# checked like a unit. A unit of the vector unit is run from the vector
+# unit configuration, which includes the one configuration.
+unit_config() {
+  if [[ " ${vec_layout_units[*]} " == *" $1 "* ]]; then
+    echo "$root/syn/cmx_vec/config.mk"
+  else
+    echo "$root/syn/config.mk"
+  fi
+}
+
 unit_blocks() {
   flow_var BLOCKS CMX_TOP="$1" CMX_DIM=$layout_dim
 }
@@ -264,7 +275,11 @@ check_layout() {
 }
 
 pnr_unit() {
-  local unit=$1 cores=$2 nickname=${1}_dim$layout_dim block block_nickname results
+  local unit=$1 cores=$2 config nickname block block_nickname results
+
+  config=$(unit_config "$unit")
+  nickname=$(flow_var DESIGN_NICKNAME CMX_TOP="$unit" CMX_DIM=$layout_dim)
+  [[ -n $nickname ]] || fail "no nickname for $unit"
 
   for block in $(unit_blocks "$unit"); do
     block_nickname=${nickname}_$block
@@ -301,11 +316,12 @@ pnr_unit() {
 }
 
 pnr() {
-  local units=(${UNITS:-${layout_units[@]}}) parallel=${PNR_PARALLEL:-1} cores unit running=0 failed=0 rows=()
+  local units=(${UNITS:-${layout_units[@]} ${vec_layout_units[@]}}) parallel=${PNR_PARALLEL:-1} cores unit
+  local running=0 failed=0 rows=() config
 
   cores=${PNR_CORES:-$(($(nproc) < 4 ? $(nproc) : 4))}
   for unit in "${units[@]}"; do
-    [[ " ${layout_units[*]} " == *" $unit "* ]] || fail "unknown unit $unit"
+    [[ " ${layout_units[*]} ${vec_layout_units[*]} " == *" $unit "* ]] || fail "unknown unit $unit"
   done
   [[ ${#units[@]} -gt 0 ]] || fail "no unit selected"
 
@@ -323,6 +339,7 @@ pnr() {
   done
 
   for unit in "${units[@]}"; do
+    config=$(unit_config "$unit")
     for block in $(unit_blocks "$unit"); do
       rows+=("$unit.$block")
     done

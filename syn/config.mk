@@ -1,30 +1,33 @@
 # ============================================================================
 # config.mk : OpenROAD flow configuration for cmx_top on ASAP7
 # ============================================================================
-CMX_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-CMX_DIM   ?= 32
-CMX_TOP   ?= cmx_top
-CMX_HIER  ?= 0
-CMX_BLOCK ?=
+CMX_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+CMX_DIM       ?= 32
+CMX_TOP       ?= cmx_top
+CMX_HIER      ?= 0
+CMX_BLOCK     ?=
+CMX_FILE_LIST ?= rtl/cmx.f
 
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
 # A unit run takes the parameters that cmx_top gives the unit at CMX_DIM.
 # A block config sets CMX_BLOCK and is run by the flow below its parent, so
-# CMX_TOP still names the parent there.
+# CMX_TOP still names the parent there. The vector unit configuration sets
+# the file list, the nickname and the unit parameters before it includes
+# this file.
 export PLATFORM      = asap7
-CMX_SOURCES         := $(addprefix $(CMX_ROOT)/,$(shell cat $(CMX_ROOT)/rtl/cmx.f))
+CMX_SOURCES         := $(addprefix $(CMX_ROOT)/,$(shell cat $(CMX_ROOT)/$(CMX_FILE_LIST)))
 export VERILOG_FILES = $(CMX_SOURCES)
 export SDC_FILE      = $(CMX_ROOT)/syn/constraint.sdc
 
-cmx_unit_params = $(if $(filter cmx_rd_mux,$(1)),NumReq 2 MaxOutstanding cmx_pkg::cmx_cfg($(CMX_DIM)).rd_outstanding,Cfg cmx_pkg::cmx_cfg($(CMX_DIM)))
+cmx_unit_params ?= $(if $(filter cmx_rd_mux,$(1)),NumReq 2 MaxOutstanding cmx_pkg::cmx_cfg($(CMX_DIM)).rd_outstanding,Cfg cmx_pkg::cmx_cfg($(CMX_DIM)))
 
 ifeq ($(CMX_TOP),cmx_top)
-CMX_NICKNAME              = cmx_dim$(CMX_DIM)$(if $(filter 1,$(CMX_HIER)),_hier)
+CMX_NICKNAME             ?= cmx_dim$(CMX_DIM)$(if $(filter 1,$(CMX_HIER)),_hier)
 export VERILOG_TOP_PARAMS = Dim $(CMX_DIM)
 else
-CMX_NICKNAME              = $(CMX_TOP)_dim$(CMX_DIM)
+CMX_NICKNAME             ?= $(CMX_TOP)_dim$(CMX_DIM)
 endif
 
 ifeq ($(CMX_BLOCK),)
@@ -81,8 +84,9 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # ----------------------------------------------------------------------------
 # Hardened blocks
 # ----------------------------------------------------------------------------
-# The array and the post-processing stage place their repeated unit as a
-# macro. A block stays below M6, where its parent runs the power stripes
+# The array, the post-processing stage and the statistics and output stages
+# of the vector unit place their repeated unit as a macro. A block stays
+# below M6, where its parent runs the power stripes
 # that reach the block pins.
 #
 # CTS of both parents keeps the clock insertion delay inside their blocks.
@@ -93,7 +97,9 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 #
 # Hold repair of cmx_post keeps 35 ps of margin, because detailed routing
 # took up to 29 ps of BC hold slack at the lane inputs after a repair to
-# zero. Margins of 50 and 40 ps ran into the repair buffer limit.
+# zero. Margins of 50 and 40 ps ran into the repair buffer limit. The two
+# lane parents of the vector unit have the same structure and keep the same
+# margin.
 #
 # The parent is read without the RTL of its block, so slang elaborates the
 # instances against the liberty cell of the block. The cell has no Cfg
@@ -101,9 +107,13 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # read, slang keeps every parameter of the black box, and Yosys stops on
 # them.
 ifeq ($(CMX_BLOCK),)
-CMX_BLOCKS_cmx_pe_array = cmx_pe
-CMX_BLOCKS_cmx_post     = cmx_post_lane
-CMX_HOLD_MARGIN_cmx_post = 35
+CMX_BLOCKS_cmx_pe_array       = cmx_pe
+CMX_BLOCKS_cmx_post           = cmx_post_lane
+CMX_BLOCKS_cmx_vec_stats      = cmx_vec_stats_lane
+CMX_BLOCKS_cmx_vec_out        = cmx_vec_out_lane
+CMX_HOLD_MARGIN_cmx_post      = 35
+CMX_HOLD_MARGIN_cmx_vec_stats = 35
+CMX_HOLD_MARGIN_cmx_vec_out   = 35
 ifneq ($(CMX_BLOCKS_$(CMX_TOP)),)
 export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
 export VERILOG_FILES     = $(filter-out $(addprefix %/,$(addsuffix .sv,$(BLOCKS))),$(CMX_SOURCES))

@@ -1,17 +1,23 @@
 # ============================================================================
 # config.mk : OpenROAD flow configuration for cmx_vec_top on ASAP7
 # ============================================================================
-CMX_TOP ?= cmx_vec_top
-include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+CMX_TOP       ?= cmx_vec_top
+CMX_FILE_LIST := rtl/cmx_vec.f
 
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
-# The vector unit has one size. A lane run takes the parameter defaults,
-# which are the values that cmx_vec_top passes down.
-export VERILOG_FILES      = $(addprefix $(CMX_ROOT)/,$(shell cat $(CMX_ROOT)/rtl/cmx_vec.f))
-export DESIGN_NAME        = $(CMX_TOP)
-export VERILOG_TOP_PARAMS =
+# The vector unit has one size. A unit run takes the parameters that
+# cmx_vec_top gives the unit: read port B's address generator with the
+# parameter load, and the response FIFO of a read port. The other units and
+# the lanes take their defaults, which are the values of cmx_vec_top.
+CMX_NICKNAME = $(if $(filter cmx_vec_top,$(CMX_TOP)),cmx_vec_hier,$(CMX_TOP))
+
+cmx_vec_params_cmx_vec_agen = ParamLoad 1
+cmx_vec_params_cmx_ram_fifo = data_t cmx_pkg::cmx_rd_rsp_t Depth 32
+cmx_unit_params             = $(cmx_vec_params_$(1))
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -19,12 +25,9 @@ export VERILOG_TOP_PARAMS =
 # The 16 statistics lanes and 16 output lanes hold most of the 1.2 million
 # cells, so cmx_vec_top is synthesized bottom up like Dim 32 of cmx_top.
 ifeq ($(CMX_TOP),cmx_vec_top)
-export DESIGN_NICKNAME         = cmx_vec_hier
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_BLACKBOXES        = cmx_vec_stats_lane cmx_vec_out_lane
 export SYNTH_MINIMUM_KEEP_SIZE =
-else
-export DESIGN_NICKNAME         = $(CMX_TOP)
 endif
 
 # ----------------------------------------------------------------------------
