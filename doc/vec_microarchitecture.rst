@@ -770,3 +770,85 @@ values) and every significand of the reciprocal and reciprocal square
 root gave worst errors of 0.515, 0.511 and 0.505 ULP. The ``+exhaustive``
 runs of the reciprocal and reciprocal square root benches (2^23 and 2^24
 inputs) have passed, but they are not part of ``make test``.
+
+6 Verification
+==============
+
+6.1 Functional cover points
+---------------------------
+
+The cover points of the test plan sit in ``dv/tb/tb_vec_coverage.sv``, a
+module of covergroups that the top-level testbench samples on the clock.
+Every bin must be hit by ``make test``. The bins are read from the coverage
+file of each run, because ``get_coverage()`` returns 0 in Verilator.
+
+The module works from what the testbench sees. A command is known from its
+descriptor read on port A, and it is counted as retired when word 0 of its
+status entry is read with the code ``OK`` or ``READ_ERROR``. The command
+whose first read or write appears at the ports becomes the current one, and
+each of its reads is matched in issue order against the beats of section
+5.2 of the interface specification. The parameter beats come first on port
+B, and the output pass skips the rows whose statistics pass or parameter
+load returned an error. A command ends with its last expected write, when a
+``RING_HEAD`` read shows its slot retired, or at the ``ENABLE`` write that
+follows its abort. Only the occupancy bins read internal nets.
+
+The covergroups and their sampling are listed in the following table.
+
+.. list-table:: Functional cover points
+   :header-rows: 1
+   :widths: 16 38 46
+
+   * - Covergroup
+     - Bins
+     - Sampled
+   * - ``cg_format``
+     - Cross of the opcode, ``in_fmt``, ``out_fmt`` and ``nan_policy``
+       (54 bins)
+     - At each retired command
+   * - ``cg_class``
+     - Cross of the opcode and the input class NaN, +inf, -inf, subnormal
+       and zero (15 bins)
+     - For each kept element of a statistics-pass beat answered without an
+       error. In SOFTMAX an infinite x takes the sign of ``t = x c``.
+   * - ``cg_read_error``
+     - Cross of the read kind (descriptor, statistics pass, output pass,
+       parameter load) and the position first, middle or last (12 bins)
+     - At each response with ``err`` set. For the two passes the first
+       beat is beat 0 of the first row that reads and the last beat is the
+       last kept beat of the last row. The parameter load runs from the
+       first gamma beat to the last parameter beat. The descriptor stream is
+       the slots that one ``RING_TAIL`` write queues. Every other beat is a
+       middle one, and a stream of one beat is last.
+   * - ``cg_abort``
+     - Phase of the command at the abort: idle, parameter load, statistics
+       pass, output pass, last writes (5 bins)
+     - In the handshake cycle of each ``CTRL`` write with ``ABORT`` set,
+       unless an earlier abort still holds the command. Idle means that no
+       command has traffic, no port A read is open and the last
+       ``RING_HEAD`` read equals the last ``RING_TAIL`` write. The load
+       lasts until every parameter beat is read, the statistics pass until
+       the first output-pass read, and the output pass until every read of
+       the command is taken. The last writes follow. An abort between the
+       descriptor read of a command and its first data transfer falls in
+       no bin.
+   * - ``cg_length``
+     - L = 1, 1 < L < epb, L a multiple of epb, L with a partial last beat,
+       L = 65,536 (5 bins), where epb is the number of input elements in a
+       beat
+     - At each retired command
+   * - ``cg_causal``
+     - A row with ``n_r = 0``, with ``0 < n_r < L`` and with ``n_r = L``
+       (3 bins)
+     - At each retired SOFTMAX command with ``causal`` set, once for each
+       kind of row it holds
+   * - ``cg_in_place``
+     - ``out_bytes`` equal to or below ``in_bytes`` (2 bins)
+     - At each retired command with ``in_place`` set and ``y_base`` equal
+       to ``x_base``
+   * - ``cg_full``
+     - Statistics FIFO full, output buffer full under write backpressure,
+       and all read credits held on port A and on port B (4 bins)
+     - In each cycle in which ``fifo_count`` of ``cmx_vec_rowmath`` is 64,
+       ``buffer_count`` of ``cmx_vec_out`` is 32 while a write is presented
+       and not accepted, or ``open_q`` of an address generator is 32

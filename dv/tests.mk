@@ -228,7 +228,7 @@ VEC_RTL_F    := rtl/cmx_vec.f
 VEC_RTL_SRC  := $(shell cat $(VEC_RTL_F) 2>/dev/null)
 VEC_BIND_SRC := $(BIND_SRC)
 VEC_TB_SRC := $(TB_COMMON_SRC) dv/tb/tb_vec_pkg.sv dv/tb/tb_spad_rd.sv dv/tb/tb_spad_wr.sv \
-              dv/tb/tb_checks.sv dv/tb/tb_vec_top.sv
+              dv/tb/tb_checks.sv dv/tb/tb_vec_coverage.sv dv/tb/tb_vec_top.sv
 VEC_TB_INC := $(TB_COMMON_INC) dv/tb/cmx_vec_dpi.svh dv/tb/tb_vec_env.svh \
               $(wildcard dv/tests/tests_vec_*.svh dv/tests/tests_ring_*.svh)
 

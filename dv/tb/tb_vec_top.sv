@@ -142,6 +142,21 @@ module tb_vec_top;
       .wr_req        (ifc.wr_req)
   );
 
+  tb_vec_coverage #(
+      .Cfg(CmxVecCfgDefault)
+  ) coverage (
+      .ifc             (ifc),
+      .axil_req        (axil_req),
+      .rd_a_rsp_valid  (rd_a_rsp_valid),
+      .rd_a_rsp        (rd_a_rsp),
+      .rd_b_rsp_valid  (rd_b_rsp_valid),
+      .rd_b_rsp        (rd_b_rsp),
+      .stats_fifo_count(dut.u_rowmath.fifo_count),
+      .out_buffer_count(dut.u_out.buffer_count),
+      .credits_held_a  (dut.u_agen_a.open_q),
+      .credits_held_b  (dut.u_agen_b.open_q)
+  );
+
   // ==========================================================================
   // Monitors and main sequence
   // ==========================================================================
