@@ -852,3 +852,10 @@ The covergroups and their sampling are listed in the following table.
      - In each cycle in which ``fifo_count`` of ``cmx_vec_rowmath`` is 64,
        ``buffer_count`` of ``cmx_vec_out`` is 32 while a write is presented
        and not accepted, or ``open_q`` of an address generator is 32
+
+Most bins are hit by the tests of the other files. The tests of
+``dv/tests/tests_vec_cover.svh`` add the abort in idle, descriptor read
+errors at a middle and at the last slot of a doorbell, and a parameter-load
+error on the first gamma beat. They also hit every read error, abort, input
+class and occupancy bin on their own, so the plan stays covered when the
+other tests change.

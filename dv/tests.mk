@@ -243,7 +243,8 @@ TESTS_VEC := vec_rate_norm vec_rate_norm_stall vec_rate_long vec_rate_long_stall
              vec_abort_queued_reads vec_abort_window \
              vec_reset.1 vec_reset.2 vec_strays vec_validation vec_desc_budget \
              vec_sum_limit vec_short_rows vec_short_rows_stall vec_abort_last_write \
-             vec_abort_unwritten vec_empty_row_timing
+             vec_abort_unwritten vec_empty_row_timing \
+             vec_cover_classes vec_cover_errors vec_cover_aborts vec_cover_full
 
 TB_ARGS_vec_rand.2 := +latency=1
 TB_ARGS_vec_rand.3 := +latency=13
