@@ -429,7 +429,7 @@ module tb_vec_coverage
     read_t  read;
     longint row;
     read = unknown_read();
-    if (!active || stats_done()) start_at(addr, 0, 0);
+    if (!active || aborted || stats_done()) start_at(addr, 0, 0);
     if (active && !stats_done()) begin
       row = next_read_row(stats_row, 0);
       if (row != stats_row) stats_beat = 0;
@@ -462,7 +462,8 @@ module tb_vec_coverage
     read_t  read;
     longint row;
     read = unknown_read();
-    if (!active || (params_read >= param_total(cur) && output_done())) start_at(addr, 1, 0);
+    if (!active || aborted || (params_read >= param_total(cur) && output_done()))
+      start_at(addr, 1, 0);
     if (!active) return read;
     if (params_read < param_total(cur)) begin
       if (16'(longint'(cur.p_base) + params_read) == addr) begin

@@ -142,6 +142,8 @@ module tb_vec_top;
       .wr_req        (ifc.wr_req)
   );
 
+  // The gate-level netlist has none of the internal nets that coverage reads
+`ifndef GLS
   tb_vec_coverage #(
       .Cfg(CmxVecCfgDefault)
   ) coverage (
@@ -156,6 +158,7 @@ module tb_vec_top;
       .credits_held_a  (dut.u_agen_a.open_q),
       .credits_held_b  (dut.u_agen_b.open_q)
   );
+`endif
 
   // ==========================================================================
   // Monitors and main sequence
