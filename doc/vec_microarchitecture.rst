@@ -784,7 +784,10 @@ file of each run, because ``get_coverage()`` returns 0 in Verilator.
 
 The module works from what the testbench sees. A command is known from its
 descriptor read on port A, and it is counted as retired when word 0 of its
-status entry is read with the code ``OK`` or ``READ_ERROR``. The command
+status entry is read with the code ``OK`` or ``READ_ERROR``. A descriptor
+read is a port A read inside the ring that is not the next statistics beat,
+with the ring base taken from the ``RING_BASE`` writes made while
+``ENABLE`` is clear. The command
 whose first read or write appears at the ports becomes the current one, and
 each of its reads is matched in issue order against the beats of section
 5.2 of the interface specification. The parameter beats come first on port
