@@ -101,17 +101,15 @@ KNOWN_FAIL ?=
 
 UNIT_TESTS := tb_cmx_pe_drain tb_cmx_pe_array tb_cmx_post_lane tb_cmx_ram_fifo tb_cmx_csr_table
 
-# Arithmetic units of the vector unit. They stay out of the coverage figures
-# until the vector unit is measured.
+# Arithmetic units of the vector unit
 FP_UNIT_TESTS := tb_cmx_fp_add tb_cmx_fp_mul tb_cmx_fp_exp2 tb_cmx_fp_recip tb_cmx_fp_rsqrt \
                  tb_cmx_fp_decode tb_cmx_fp_encode tb_cmx_fp_ceil tb_cmx_fp_to_fixed \
                  tb_cmx_fp_from_fixed
 
-# Output path of the vector unit, also out of the coverage figures until the
-# vector unit is measured
+# Output path of the vector unit
 OUT_UNIT_TESTS := tb_cmx_vec_writer tb_cmx_vec_out
 
-# Statistics path of the vector unit, likewise out of the coverage figures
+# Statistics path of the vector unit
 STATS_UNIT_TESTS := tb_cmx_vec_stats
 
 # ----------------------------------------------------------------------------
@@ -431,10 +429,17 @@ $(BUILD)/tb/model/vec_%.res: $(BUILD)/tb/model/vec_selftest dv/py/check_vec.py t
 # Every make test run writes its own coverage file. The target reuses them when
 # each is newer than its binary and the binaries are current, and otherwise
 # runs make test first. The verdicts of the runs must stand as in make test.
-COV_DAT := $(RES_DIM8:.res=.dat) $(RES_DIM32:.res=.dat) \
-           $(addprefix $(BUILD)/tb/unit/,$(addsuffix .dat,$(UNIT_TESTS)))
-COV_BIN := $(BUILD)/dim8/Vtb_top $(BUILD)/dim32/Vtb_top \
-           $(addprefix $(BUILD)/tb/unit/,$(addsuffix /Vtb,$(UNIT_TESTS)))
+# The arithmetic benches are built without coverage, so the cmx_fp_* units
+# are measured through the vector runs and the two path benches.
+COV_UNIT_TESTS := $(UNIT_TESTS) $(OUT_UNIT_TESTS) $(STATS_UNIT_TESTS)
+COV_DAT := $(RES_DIM8:.res=.dat) $(RES_DIM32:.res=.dat) $(RES_VEC:.res=.dat) \
+           $(addprefix $(BUILD)/tb/unit/,$(addsuffix .dat,$(COV_UNIT_TESTS)))
+COV_BIN := $(BUILD)/dim8/Vtb_top $(BUILD)/dim32/Vtb_top $(BUILD)/vec/Vtb_vec_top \
+           $(addprefix $(BUILD)/tb/unit/,$(addsuffix /Vtb,$(COV_UNIT_TESTS)))
+
+# Every functional plan in the testbench is named, and one without bins in
+# the data fails the report.
+COV_PLANS := $(wildcard dv/tb/tb_coverage.sv dv/tb/tb_vec_coverage.sv)
 
 .PHONY: coverage
 coverage:
@@ -444,6 +449,7 @@ coverage:
 	  case $$dat in \
 	    $(BUILD)/dim8/*)  bin=$(BUILD)/dim8/Vtb_top ;; \
 	    $(BUILD)/dim32/*) bin=$(BUILD)/dim32/Vtb_top ;; \
+	    $(BUILD)/vec/*)   bin=$(BUILD)/vec/Vtb_vec_top ;; \
 	    *)                bin=$${dat%.dat}/Vtb ;; \
 	  esac; \
 	  [ -f $$dat ] && [ $$dat -nt $$bin ] || fresh=0; \
@@ -452,11 +458,11 @@ coverage:
 	  echo "coverage: running make test"; \
 	  $(MAKE) --no-print-directory test || true; \
 	fi
-	$(call tb_summary,$(RES_UNIT) $(RES_DIM8) $(RES_DIM32))
+	$(call tb_summary,$(RES_UNIT) $(RES_DIM8) $(RES_DIM32) $(RES_VEC))
 	@mkdir -p $(BUILD)/coverage
 	@$(VERILATOR_COVERAGE) -write $(BUILD)/coverage/merged.dat \
 	  --annotate $(BUILD)/coverage/annotated $(COV_DAT) > $(BUILD)/coverage/merge.log 2>&1 || \
 	  { tail -n 20 $(BUILD)/coverage/merge.log; exit 1; }
-	@$(PYTHON) scripts/coverage_report.py --waivers dv/coverage_waivers.txt $(COV_DAT) | \
-	  tee $(BUILD)/coverage/report.txt
-	@echo "coverage: the vector unit is not yet measured" | tee -a $(BUILD)/coverage/report.txt
+	@rc=0; $(PYTHON) scripts/coverage_report.py --waivers dv/coverage_waivers.txt \
+	  $(addprefix --plan ,$(COV_PLANS)) $(COV_DAT) > $(BUILD)/coverage/report.txt || rc=$$?; \
+	  cat $(BUILD)/coverage/report.txt; exit $$rc
