@@ -770,3 +770,80 @@ values) and every significand of the reciprocal and reciprocal square
 root gave worst errors of 0.515, 0.511 and 0.505 ULP. The ``+exhaustive``
 runs of the reciprocal and reciprocal square root benches (2^23 and 2^24
 inputs) have passed, but they are not part of ``make test``.
+
+6 Verification
+==============
+
+6.1 Line and branch coverage
+----------------------------
+
+``make coverage`` measures the vector unit beside the matrix engine, from
+the coverage files that the ``make test`` runs write. Verilator line and
+branch points are counted per source file, and the files are grouped by
+name. The vector unit group holds every ``rtl/cmx_vec_*.sv`` and
+``rtl/cmx_fp_*.sv``, and the matrix engine group every other file in
+``rtl/``. Each group has its own totals and must reach 90% of its lines
+and 90% of its branches. The runs that feed the groups are listed in the
+following table.
+
+.. list-table:: Coverage runs
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Runs
+     - Files measured
+   * - Vector top-level tests (``TESTS_VEC``)
+     - The vector unit and the shared modules
+   * - ``tb_cmx_vec_out``, ``tb_cmx_vec_writer``, ``tb_cmx_vec_stats``
+     - The units and shared modules that each bench builds
+   * - Matrix engine tests at DIM 8 and DIM 32, matrix unit benches
+     - The matrix engine and the shared modules
+   * - Arithmetic benches (``tb_cmx_fp_*``)
+     - None, as they are built without coverage
+
+A file's points are summed over every run that contains it and over
+every instance of its module, so a point counts as hit when any instance
+reaches it (the parameter load of ``cmx_vec_agen`` runs in the port B
+instance only). The shared
+modules (``cmx_cmd_ring``, ``cmx_csr``, ``cmx_fifo``, ``cmx_rd_mux``,
+``cmx_ram_1r1w``, ``cmx_ram_fifo``, ``cmx_regfile_model``,
+``cmx_reset_sync`` and ``cmx_screen_count``) are therefore counted once,
+in the matrix engine group, with the hits of both blocks. ``cmx_ram_1p``
+and ``fakeram7_256x256`` fall in the matrix engine group by name, but only
+the vector unit instantiates them, so the vector runs alone measure them.
+The arithmetic units are measured through the vector top-level tests and
+the two path benches.
+
+The points excluded from the vector unit group are listed in the following
+table. Each has its entry and reason in ``dv/coverage_waivers.txt``. An
+excluded point that is hit counts as hit, and the report fails on an entry
+that matches no unhit point.
+
+.. list-table:: Vector unit exclusions
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Points
+     - Reason
+   * - Case items that return from a function (the format shifts of
+       ``cmx_vec_seq`` and ``cmx_vec_desc_check``), and ``if`` arms that
+       return (maximum and rise functions of ``cmx_vec_stats`` and
+       ``cmx_vec_stats_lane``)
+     - Verilator 5.052 counts zero for such an arm whatever the stimulus
+   * - Seed table functions of ``cmx_fp_recip`` and ``cmx_fp_rsqrt``
+     - Run only at elaboration
+   * - Shift loops over ``NormRiseDelay`` (``cmx_vec_stats``) and
+       ``FpDecodeLatency`` (``cmx_vec_unpack``)
+     - At the product latencies the first is zero stages long and the
+       second one stage, so the loop body never runs
+   * - ``cmx_vec_pkg``
+     - Verilator places no points in package functions
+
+Note that the returning arms of the maximum and rise functions hold the
+selection logic of the lane combine. Those arms are checked by the bit
+exact comparisons of the statistics bench and the top-level tests, not by
+branch coverage.
+
+The report also gives the functional bins of each test plan in ``dv/tb/``
+on their own, and fails on a plan with no bins in the data or with an
+unhit bin.
