@@ -804,11 +804,11 @@ following table.
 A file's points are summed over every run that contains it and over
 every instance of its module, so a point counts as hit when any instance
 reaches it (the parameter load of ``cmx_vec_agen`` runs in the port B
-instance only). The shared
-modules (``cmx_cmd_ring``, ``cmx_csr``, ``cmx_fifo``, ``cmx_rd_mux``,
-``cmx_ram_1r1w``, ``cmx_ram_fifo``, ``cmx_regfile_model``,
-``cmx_reset_sync`` and ``cmx_screen_count``) are therefore counted once,
-in the matrix engine group, with the hits of both blocks. ``cmx_ram_1p``
+instance only). The shared modules (``cmx_cmd_ring``, ``cmx_csr``,
+``cmx_fifo``, ``cmx_rd_mux``, ``cmx_ram_1r1w``, ``cmx_ram_fifo``,
+``cmx_regfile_model``, ``cmx_reset_sync`` and ``cmx_screen_count``) are
+therefore counted once, in the matrix engine group, with the hits of both
+blocks. ``cmx_ram_1p``
 and ``fakeram7_256x256`` fall in the matrix engine group by name, but only
 the vector unit instantiates them, so the vector runs alone measure them.
 The arithmetic units are measured through the vector top-level tests and
@@ -840,10 +840,36 @@ that matches no unhit point.
      - Verilator places no points in package functions
 
 Note that the returning arms of the maximum and rise functions hold the
-selection logic of the lane combine. Those arms are checked by the bit
-exact comparisons of the statistics bench and the top-level tests, not by
+selection logic of the lane combine. Those arms are checked by the
+bit-exact comparisons of the statistics bench and the top-level tests, not by
 branch coverage.
 
 The report also gives the functional bins of each test plan in ``dv/tb/``
 on their own, and fails on a plan with no bins in the data or with an
 unhit bin.
+
+The figures that ``make coverage`` measured are given in the following
+table.
+
+.. list-table:: Line and branch coverage (``make coverage``)
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Group
+     - Lines
+     - Branches
+     - Excluded points
+   * - Vector unit
+     - 517 of 517 (100%)
+     - 332 of 332 (100%)
+     - 26
+   * - Matrix engine
+     - 453 of 455 (99.6%)
+     - 482 of 483 (99.8%)
+     - 5
+
+Note that the hits on the default arms of the command and fetch state
+cases of ``cmx_cmd_ring`` come from one evaluation of the random initial
+state before reset, in some seeds only (the fetch state in six vector
+runs of seeds 2 and 3). Those arms are counted as hit but are not reached
+in operation.
