@@ -122,7 +122,10 @@ def main():
     # Merge
     code = defaultdict(int)
     bins = {plan: defaultdict(int) for plan in plans}
+    feeds = defaultdict(lambda: defaultdict(int))
     for path in args.data:
+        folder = path.rsplit("/", 1)[0] if "/" in path else "."
+        groups = set()
         for fields, count in parse_file(path, errors):
             page = fields.get("page", "")
             kind = page.split("/")[0]
@@ -131,8 +134,11 @@ def main():
                 key = (source, int(fields.get("l", "0")), int(fields.get("n", "0")), kind,
                        fields.get("o", ""))
                 code[key] += count
+                groups.add(group_of(source, args.rtl))
             elif kind in ("v_covergroup", "v_user") and source in bins:
                 bins[source][fields.get("h", "") or fields.get("o", "")] += count
+        for group in groups:
+            feeds[group][folder] += 1
     if not code:
         errors.append("no RTL line or branch points in the data")
 
@@ -186,15 +192,14 @@ def main():
             errors.append(f"{waiver['where']}: exclusion matches no unhit point or file")
 
     # Runs
-    folders = defaultdict(int)
-    for path in args.data:
-        folders[path.rsplit("/", 1)[0] if "/" in path else "."] += 1
-    print("Coverage files")
-    for folder in sorted(folders):
-        print(f"  {folders[folder]:>4} in {folder}")
-    print("A file's points are summed over every run that elaborates it. Files are grouped by\n"
-          "name, so the shared modules count in the matrix engine group, with the hits of the\n"
-          "vector unit runs included.\n")
+    print(f"{len(args.data)} coverage files. A file's points are summed over every run that "
+          "elaborates it.\nFiles are grouped by name, so the shared modules count in the "
+          "matrix engine group,\nwith the hits of the vector unit runs included.")
+    for group, _ in GROUPS:
+        print(f"Runs with points of the {group.lower()}")
+        for folder in sorted(feeds[group]):
+            print(f"  {feeds[group][folder]:>4} in {folder}")
+    print()
 
     print(f"Points that match an exclusion but were hit, counted as hit: {waived_hit}\n")
 
