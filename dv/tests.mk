@@ -438,9 +438,8 @@ COV_DAT := $(RES_DIM8:.res=.dat) $(RES_DIM32:.res=.dat) $(RES_VEC:.res=.dat) \
 COV_BIN := $(BUILD)/dim8/Vtb_top $(BUILD)/dim32/Vtb_top $(BUILD)/vec/Vtb_vec_top \
            $(addprefix $(BUILD)/tb/unit/,$(addsuffix /Vtb,$(COV_UNIT_TESTS)))
 
-# Every functional plan in the testbench is named, and one without bins in
-# the data fails the report.
-COV_PLANS := $(wildcard dv/tb/tb_coverage.sv dv/tb/tb_vec_coverage.sv)
+# A plan without bins in the data fails the report
+COV_PLANS := dv/tb/tb_coverage.sv dv/tb/tb_vec_coverage.sv
 
 .PHONY: coverage
 coverage:
