@@ -157,10 +157,10 @@ Matrix engine:
 | Branch coverage of the RTL | at least 90% | 477 of 478, 99.8% | `make coverage` |
 | Functional cover points of the test plan | every bin | 168 of 168 bins | `make coverage` |
 | Formal proofs | all pass | 8 passed, 0 failed | `make formal` |
-| DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 328,872 cells, 43,710 um2, worst slack +94.6 ps | `make synth` (revision bdfb9a2) |
-| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,075,255 cells, 390,531 um2, worst slack +556.6 ps | `make synth` (revision bdfb9a2) |
-| DIM 8 netlist in the top-level test `gls_gemm` | pass | pass, 3 commands retired in 409 cycles, as in the RTL | `make gls` (netlist of revision bdfb9a2) |
-| DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision bdfb9a2) |
+| DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 330,052 cells, 43,830 um2, worst slack +183.1 ps | `make synth` (revision b43ee31) |
+| DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,074,505 cells, 390,456 um2, worst slack +556.6 ps | `make synth` (revision b43ee31) |
+| DIM 8 netlist in the top-level test `gls_gemm` | pass | pass, 3 commands retired in 409 cycles, as in the RTL | `make gls` (netlist of revision b43ee31) |
+| DIM 8 netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision b43ee31) |
 | DIM 8 unit layouts under the composing hold budget, WC and BC | routed, no DRC violation, no negative setup or hold slack | all 16 units and blocks pass, among them `cmx_stage_a` and `cmx_pe_array` | `make pnr` (`syn/README.rst` section 6.2, with the revision of each unit) |
 
 Vector unit (rates are elements over 16 per cycle, from the first doorbell
@@ -178,7 +178,7 @@ to the acceptance of the last write):
 | Malformed descriptor, empty ring, doorbell to status | at most 16 cycles | 16 cycles | `make test` (`vec_desc_budget`) |
 | Malformed descriptor behind a running command, 20% stalls | at most 16 cycles | at most 3 cycles | `make test` (`vec_desc_budget`) |
 | Abort to `ABORT_DONE` under traffic, no write after it | at most 300 cycles | at most 37 cycles | `make test` (`vec_abort_traffic`, `vec_abort_points`) |
-| Hierarchical synthesis of `cmx_vec_top`, slow corner, 400 MHz | no negative slack | 1,248,301 cells, 180,920 um2, worst slack +756.4 ps, largest fanout 2,697 (`rst_n_sync`) | `make synth` (revision 8de4582) |
+| Hierarchical synthesis of `cmx_vec_top`, slow corner, 400 MHz | no negative slack | 1,248,942 cells, 181,014 um2, worst slack +756.4 ps, largest fanout 2,698 (`rst_n_sync`) | `make synth` (revision b43ee31) |
 
 Both blocks:
 
@@ -273,11 +273,9 @@ the test that catches each row, the proof, or the reason for a waiver
 
 | Item | Reason |
 | --- | --- |
-| Layout of DIM 32 and of `cmx_top` | Not laid out. `cmx_top` is about 327,000 cells at DIM 8, past what the flow routes here, so layout runs unit by unit, and the reset synchronizer and the glue of `cmx_top` are in no unit run. The slack of the distributed control after buffering is known from synthesis only. |
+| Layout of DIM 32 and of `cmx_top` | Not laid out. `cmx_top` is about 330,000 cells at DIM 8, past what the flow routes here, so layout runs unit by unit, and the reset synchronizer and the glue of `cmx_top` are in no unit run. The slack of the distributed control after buffering is known from synthesis only. |
 | Router memory | The detailed router of `cmx_post` peaked at 16.3 GB on two cores, that of `cmx_stage_a` at 12.2 GB and that of `cmx_pe_array` at 10.4 GB (`make pnr`, `syn/README.rst` sections 6.2 and 6.5), so the layout of `cmx_post` needs a host with more than 16 GB of free memory. |
 | Layout run folders | The run folders of the layouts on revisions 93ab6b4 and 3dbfc3c were not kept, so their figures come from the report printed at the end of each run, and the area of `cmx_pe_array` was not recorded (`syn/README.rst` section 6.2). |
-| Synthesis after the abort change | `make synth`, `make gls` and `make xcheck` ran on revision bdfb9a2. The withdrawal of untaken reads at an abort (revision 4e7a4b1) changed `cmx_cmd_ring`, `cmx_agen_a` and `cmx_agen_b` after it, and the whole matrix engine has not been synthesized since. The layouts of `cmx_seq`, `cmx_agen_a` and `cmx_agen_b`, which hold those modules, were made on revision c8e757c, which has the change. |
-| Vector synthesis after the writer change | The synthesis of `cmx_vec_top` ran on revision 8de4582. The writer, which now holds the final beat of a row and counts saturations at write acceptance, and the registered end of the row loop came after it and have not been synthesized. The select of the held beat (about 290 bits) and the write-ready input that now enables the counts are the paths to look at. |
 | Abort checks that restate | The halt assertions of `cmx_agen_a`, `cmx_agen_b` and `cmx_cmd_ring` restate the assignments they guard. The bound on reads after an abort is carried by the bind checker `dv/bind/cmx_abort_reads_sva.sv` and the testbench. In `vec_abort_last_write` the check that no request follows `ABORT_DONE` starts at the register read that shows it, not in cycle A. |
 | Flip-flop models of `make gls` | The gate-level test runs the ASAP7 flip-flops as behavioural models (`dv/gls/asap7_seq.v`), because Verilator 5.052 runs the vendor UDP tables so that one clock edge can pass a value through two flops in series. The models follow the cell function but leave out X values, timing checks and the release of one asynchronous input while the other is low (every such flop of the netlist ties one of them). `make xcheck` runs the vendor flip-flops in Icarus. |
 | Flush gap in simulation | No test offers a wavefront column within three cycles of a flush, so the launch hold of `cmx_feed` is checked by the bounded drain proof, and its concurrent assertion never meets the case it guards in simulation. |
