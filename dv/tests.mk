@@ -243,7 +243,7 @@ TESTS_VEC := vec_rate_norm vec_rate_norm_stall vec_rate_long vec_rate_long_stall
              vec_abort_queued_reads vec_abort_window \
              vec_reset.1 vec_reset.2 vec_strays vec_validation vec_desc_budget \
              vec_sum_limit vec_short_rows vec_short_rows_stall vec_abort_last_write \
-             vec_abort_unwritten vec_empty_row_timing
+             vec_abort_unwritten vec_empty_row_timing gls_vec
 
 TB_ARGS_vec_rand.2 := +latency=1
 TB_ARGS_vec_rand.3 := +latency=13
@@ -267,7 +267,8 @@ $(BUILD)/vec/Vtb_vec_top: $(VEC_RTL_F) $(VEC_RTL_SRC) $(VEC_BIND_SRC) $(VEC_TB_S
 	  { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
 
 # A run passes when the simulation prints PASS and check_vec.py finds every
-# declared command within the bounds in its trace.
+# declared command within the bounds in its trace. The arguments are the
+# binary and the label of the result line.
 define tb_vec_run
 	@mkdir -p $(@D)
 	@stem=$*; name=$${stem%%.*}; seed=$${stem#*.}; [ "$$seed" = "$$stem" ] && seed=1; \
@@ -276,24 +277,24 @@ define tb_vec_run
 	rc=0; timeout $(TB_TIMEOUT) $(1) +test=$$name +seed=$$seed +verilator+seed+$$seed $(TB_INIT) \
 	  +trace=$$trace +verilator+coverage+file+$$dir/$$stem.dat $(TB_ARGS_$*) > $$log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 124 ]; then \
-	  result="FAIL vec/$$stem: stopped by the wall-clock limit, no result"; \
+	  result="FAIL $(2)/$$stem: stopped by the wall-clock limit, no result"; \
 	elif grep -q "^PASS " $$log && [ $$rc -eq 0 ]; then \
 	  check=$$($(PYTHON) dv/py/check_vec.py $$trace 2>&1 | tail -n 1) || true; \
 	  if echo "$$check" | grep -Eq '^[0-9]+ passed, 0 failed'; then \
 	    run=$$(grep -m1 '^PASS ' $$log | sed 's/^PASS [^ ]* //'); \
-	    result="PASS vec/$$stem ($$run, numpy $$check)"; \
+	    result="PASS $(2)/$$stem ($$run, numpy $$check)"; \
 	  else \
-	    result="FAIL vec/$$stem: NumPy check: $$check"; \
+	    result="FAIL $(2)/$$stem: NumPy check: $$check"; \
 	  fi; \
 	else \
 	  why=$$(grep -m1 -E '^ERROR|^FAIL|%Error' $$log || echo "exit code $$rc"); \
-	  result="FAIL vec/$$stem: $$why"; \
+	  result="FAIL $(2)/$$stem: $$why"; \
 	fi; \
 	echo "$$result" > $@; echo "$$result"
 endef
 
 $(BUILD)/vec/results/%.res: $(BUILD)/vec/Vtb_vec_top tb-force
-	$(call tb_vec_run,$(BUILD)/vec/Vtb_vec_top)
+	$(call tb_vec_run,$(BUILD)/vec/Vtb_vec_top,vec)
 
 # ----------------------------------------------------------------------------
 # Unit testbenches

@@ -371,6 +371,7 @@ class tb_vec_env extends tb_ring_env;
   `include "tests_vec_rate.svh"
   `include "tests_vec_ring.svh"
   `include "tests_vec_abort_reads.svh"
+  `include "tests_vec_gls.svh"
 
   virtual task run_test(input string name);
     case (name)
@@ -407,6 +408,7 @@ class tb_vec_env extends tb_ring_env;
       "vec_abort_last_write": test_vec_abort_last_write();
       "vec_abort_unwritten": test_vec_abort_unwritten();
       "vec_empty_row_timing": test_vec_empty_row_timing();
+      "gls_vec": test_gls_vec();
       "vec_rate_long": test_vec_rate(VOP_SOFTMAX, 64, 4096, 0);
       "vec_rate_long_stall": test_vec_rate(VOP_SOFTMAX, 64, 4096, 20);
       "vec_rate_mid": test_vec_rate(VOP_SOFTMAX, 1024, 256, 0);
