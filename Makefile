@@ -33,8 +33,9 @@ help:
 	@echo "mutants   deliberate one-line faults from dv/mutants.tsv against their tests"
 	@echo "synth     synthesis and timing of DIM 8, DIM 32 and the vector unit, bottom up (outside CI)"
 	@echo "pnr       place and route of the DIM 8 units on ASAP7 (outside CI)"
-	@echo "gls       DIM 8 netlist from make synth in one top-level test (outside CI)"
-	@echo "xcheck    DIM 8 netlist from X in Icarus, control outputs known after reset (outside CI)"
+	@echo "gls       DIM 8 and vector netlists from make synth in one top-level test each (outside CI)"
+	@echo "xcheck    DIM 8 and vector netlists from X in Icarus, control outputs known after reset (outside CI)"
+	@echo "          GLS_BLOCKS selects cmx_top, cmx_vec_top or both, GLS_SYN the synthesis folder"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -139,8 +140,10 @@ mutant-run:
 # ----------------------------------------------------------------------------
 # Implementation (outside CI)
 # ----------------------------------------------------------------------------
+GLS_BLOCKS  ?= $(TOP) $(VEC_TOP)
+GLS_SYN     ?= $(BUILD)/syn
 GLS_DIM     := 8
-GLS_NETLIST := $(BUILD)/syn/results/asap7/cmx_dim$(GLS_DIM)/base/1_2_yosys.v
+GLS_NETLIST ?= $(GLS_SYN)/results/asap7/cmx_dim$(GLS_DIM)/base/1_2_yosys.v
 GLS_TESTS   := gls_gemm
 ASAP7_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS    = $(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*RVT*.v) $(ASAP7_CELLS)/empty.v
@@ -151,13 +154,40 @@ GLS_LIBRARY := $(BUILD)/gls/cells.v
 GLS_SPREAD  := $(BUILD)/gls/netlist.v
 RES_GLS     := $(addprefix $(BUILD)/gls/results/,$(addsuffix .res,$(GLS_TESTS)))
 
+# Vector unit: the top netlist holds the lanes as black boxes, and the two
+# lane netlists fill them. GLS_VEC_SCOPE=lanes runs the lane netlists inside
+# the RTL of the rest of the block instead.
+GLS_VEC_SCOPE    ?= netlist
+GLS_VEC_LANES    := cmx_vec_stats_lane cmx_vec_out_lane
+GLS_VEC_TOP_NET   = $(GLS_SYN)/results/asap7/cmx_vec_hier/base/1_2_yosys.v
+GLS_VEC_LANE_NET  = $(GLS_VEC_LANES:%=$(GLS_SYN)/results/asap7/%/base/1_2_yosys.v)
+GLS_VEC_MACROS    = $(filter rtl/cmx_regfile_model.sv rtl/fakeregfile_% rtl/fakeram7_%,$(VEC_SRC))
+GLS_VEC_TESTS    := gls_vec
+GLS_VEC_DIR      ?= $(BUILD)/gls_vec
+GLS_VEC_LIBRARY   = $(GLS_VEC_DIR)/cells.v
+GLS_VEC_LANE_LIBS = $(GLS_VEC_LANES:%=$(GLS_VEC_DIR)/lib%.a)
+RES_GLS_VEC       = $(addprefix $(GLS_VEC_DIR)/results/,$(addsuffix .res,$(GLS_VEC_TESTS)))
+
+ifeq ($(GLS_VEC_SCOPE),lanes)
+GLS_VEC_NETLISTS  = $(GLS_VEC_LANE_NET)
+GLS_VEC_DESIGN    = $(filter-out $(GLS_VEC_LANES:%=rtl/%.sv),$(VEC_SRC))
+else
+GLS_VEC_NETLISTS  = $(GLS_VEC_TOP_NET) $(GLS_VEC_LANE_NET)
+GLS_VEC_DESIGN    = rtl/cmx_pkg.sv rtl/cmx_vec_pkg.sv $(GLS_VEC_MACROS) $(GLS_VEC_DIR)/netlist.v \
+                    $(GLS_VEC_LIBRARY)
+endif
+
+# Virtual memory limit of each build step of the vector netlist, in KiB
+GLS_VMEM_KB ?= 12582912
+
 # Netlist build flags: no coverage, and the C++ model is compiled in a
 # separate step at lower optimization to keep its compile short
-GLS_VFLAGS   = $(subst --binary,--main --exe,$(subst -O2 ,,$(filter-out $(COV_FLAGS),$(TB_VFLAGS)))) \
-               -Wno-PINNOTFOUND -Wno-SPECIFYIGN -DGLS -GDim=$(GLS_DIM)
-GLS_CXXOPT   = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+GLS_BASE_VFLAGS = $(subst --binary,--main --exe,$(subst -O2 ,,$(filter-out $(COV_FLAGS),$(TB_VFLAGS)))) \
+                  -Wno-PINNOTFOUND -Wno-SPECIFYIGN -DGLS
+GLS_VFLAGS      = $(GLS_BASE_VFLAGS) -GDim=$(GLS_DIM)
+GLS_CXXOPT      = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: gls-cells
+.PHONY: gls-cells gls-dim8 gls-vec xcheck-dim8 xcheck-vec
 
 synth:
 	SYNTH_TOPS="$(SYNTH_TOPS)" scripts/flow.sh synth $(BUILD)/syn
@@ -165,15 +195,30 @@ synth:
 pnr:
 	scripts/flow.sh pnr $(BUILD)/pnr
 
-gls: $(RES_GLS)
+gls: $(if $(filter $(TOP),$(GLS_BLOCKS)),gls-dim8) $(if $(filter $(VEC_TOP),$(GLS_BLOCKS)),gls-vec)
+
+gls-dim8: $(RES_GLS)
 	$(call tb_summary,$^)
 
-xcheck: $(BUILD)/xcheck/tb_xcheck.vvp
-	@vvp -n $< > $(BUILD)/xcheck/xcheck.log 2>&1 || { tail -n 5 $(BUILD)/xcheck/xcheck.log; exit 1; }
-	@grep -E '^(PASS|FAIL)' $(BUILD)/xcheck/xcheck.log | head -n 20
-	@grep -q '^PASS' $(BUILD)/xcheck/xcheck.log && ! grep -q '^FAIL' $(BUILD)/xcheck/xcheck.log
+gls-vec: $(RES_GLS_VEC)
+	$(call tb_summary,$^)
 
-$(GLS_NETLIST):
+xcheck: $(if $(filter $(TOP),$(GLS_BLOCKS)),xcheck-dim8) $(if $(filter $(VEC_TOP),$(GLS_BLOCKS)),xcheck-vec)
+
+# Runs one X check and passes on its PASS line alone
+define xcheck_run
+	@$(1) > $(2) 2>&1 || { tail -n 5 $(2); exit 1; }
+	@grep -E '^(PASS|FAIL)' $(2) | head -n 20
+	@grep -q '^PASS' $(2) && ! grep -q '^FAIL' $(2)
+endef
+
+xcheck-dim8: $(BUILD)/xcheck/tb_xcheck.vvp
+	$(call xcheck_run,vvp -n $<,$(BUILD)/xcheck/xcheck.log)
+
+xcheck-vec: $(BUILD)/xcheck_vec/tb_xcheck.vvp
+	$(call xcheck_run,ulimit -v $(GLS_VMEM_KB); /usr/bin/time -v -o $(<D)/vvp.time vvp -n $<,$(BUILD)/xcheck_vec/xcheck.log)
+
+$(GLS_NETLIST) $(GLS_VEC_TOP_NET) $(GLS_VEC_LANE_NET):
 	@echo "missing $@, run make synth first"; exit 1
 
 gls-cells:
@@ -189,26 +234,51 @@ gls-cells:
 # (the file says why); a vendor cell that still instantiates a sequential
 # UDP fails the build. The timing-check notifier of the vendor cells is tied
 # low, because Verilator never writes it. Only the cell types that the
-# netlist instantiates are copied.
-$(GLS_LIBRARY): $(GLS_NETLIST) $(GLS_SEQ) | gls-cells
+# netlists instantiate are copied.
+define gls_library
 	@mkdir -p $(@D)
-	@awk 'FNR == NR { if ($$0 ~ /^  [A-Za-z0-9]+_ASAP7_75t_R /) used[$$1] = 1; next } \
+	@cat $(1) | awk 'FNR == NR { if ($$0 ~ /^  [A-Za-z0-9]+_ASAP7_75t_R /) used[$$1] = 1; next } \
 	      FILENAME == seq && /^module / { own[$$2] = 1 } \
 	      /^module / { keep = $$2 !~ /_ASAP7_75t_R$$/ || (($$2 in used) && (FILENAME == seq || !($$2 in own))) } \
 	      keep { print } \
-	      /^endmodule/ { keep = 1 }' keep=1 seq=$(GLS_SEQ) $< $(GLS_SEQ) $(GLS_CELLS) > $(@D)/cells_used.v
+	      /^endmodule/ { keep = 1 }' keep=1 seq=$(GLS_SEQ) - $(GLS_SEQ) $(GLS_CELLS) > $(@D)/cells_used.v
 	@! grep -nE '^\s+altos_(dff|latch)' $(@D)/cells_used.v || \
 	  { echo "a sequential cell of the netlist has no model in $(GLS_SEQ)"; exit 1; }
 	@for copy in $$(seq 0 $$(($(GLS_COPIES) - 1))); do \
 	  sed -e "s/\([A-Za-z0-9]*_ASAP7_75t_R\)\b/\1_$$copy/g" \
 	      -e "s/^\(\s*\)reg notifier;/\1wire notifier = 1'b0;/" $(@D)/cells_used.v; \
 	done > $@
+endef
+
+# The black-box instances of a hierarchical netlist carry the RTL parameters
+# of their module, which the lane netlists do not have, so they are removed.
+# The second argument is the number of cell copies, none for Icarus.
+GLS_BOXES := $(subst $(eval) ,|,$(strip $(GLS_VEC_LANES)))
+
+define gls_spread
+	@mkdir -p $(@D)
+	@awk -v copies=$(2) -v boxes='$(GLS_BOXES)' \
+	  'skip && /^ *\) / { sub(/^ *\) /, ""); print type " " $$0; skip = 0; next } \
+	   skip { next } \
+	   $$0 ~ "^ *(" boxes ") #\\($$" { type = $$0; sub(/ #\($$/, "", type); skip = 1; next } \
+	   copies && /^  [A-Za-z0-9]+_ASAP7_75t_R / { sub(/_ASAP7_75t_R /, "_ASAP7_75t_R_" (count++ % copies) " ") } \
+	   { print }' $(1) > $@
+endef
+
+$(GLS_LIBRARY): $(GLS_NETLIST) $(GLS_SEQ) | gls-cells
+	$(call gls_library,$<)
 
 $(GLS_SPREAD): $(GLS_NETLIST)
-	@mkdir -p $(@D)
-	@awk -v copies=$(GLS_COPIES) \
-	  '/^  [A-Za-z0-9]+_ASAP7_75t_R / { sub(/_ASAP7_75t_R /, "_ASAP7_75t_R_" (count++ % copies) " ") } { print }' \
-	  $< > $@
+	$(call gls_spread,$<,$(GLS_COPIES))
+
+$(GLS_VEC_LIBRARY): $(GLS_VEC_NETLISTS) $(GLS_SEQ) | gls-cells
+	$(call gls_library,$(GLS_VEC_NETLISTS))
+
+$(GLS_VEC_DIR)/netlist.v: $(GLS_VEC_TOP_NET)
+	$(call gls_spread,$<,$(GLS_COPIES))
+
+$(GLS_VEC_DIR)/%/netlist.v: $(GLS_SYN)/results/asap7/%/base/1_2_yosys.v
+	$(call gls_spread,$<,$(GLS_COPIES))
 
 # The netlist replaces the RTL of cmx_top and has no Dim parameter, so the
 # testbench override of it is let through with -Wno-PINNOTFOUND. GLS leaves
@@ -227,9 +297,63 @@ $(BUILD)/gls/Vtb_top: $(GLS_SPREAD) $(GLS_LIBRARY) $(GLS_MACROS) $(TB_SRC) $(TB_
 $(BUILD)/gls/results/%.res: $(BUILD)/gls/Vtb_top tb-force
 	$(call tb_run,gls,$(BUILD)/gls/Vtb_top)
 
+# Verilator copies the logic of a module into every instance, so the 32
+# lanes alone would make a model of about 980,000 cells. Each lane netlist
+# is therefore verilated once into a library of its own (--lib-create),
+# whose wrapper module of the same name the testbench build reads, and the
+# library is linked into the model. The lanes take no --timing, which
+# --lib-create does not accept beside the timing controls of the testbench.
+# Every step runs under GLS_VMEM_KB, so that a build too large for the
+# host stops with an error instead of taking the memory of other jobs, and
+# records its time and peak memory in a .time file beside its log.
+.PRECIOUS: $(GLS_VEC_DIR)/lib%.a $(GLS_VEC_DIR)/%/netlist.v
+
+$(GLS_VEC_DIR)/lib%.a: $(GLS_VEC_DIR)/%/netlist.v $(GLS_VEC_LIBRARY)
+	@echo "build the $* netlist library"
+	@ulimit -v $(GLS_VMEM_KB); /usr/bin/time -v -o $(GLS_VEC_DIR)/$*/verilator.time \
+	  $(VERILATOR) --cc --lib-create $* --top-module $* --Mdir $(GLS_VEC_DIR)/$* \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD $< $(GLS_VEC_LIBRARY) \
+	  > $(GLS_VEC_DIR)/$*/build.log 2>&1 || \
+	  { grep -E '%Error' $(GLS_VEC_DIR)/$*/build.log | head -n 20; exit 1; }
+	@ulimit -v $(GLS_VMEM_KB); /usr/bin/time -v -o $(GLS_VEC_DIR)/$*/compile.time \
+	  $(MAKE) --no-print-directory -C $(GLS_VEC_DIR)/$* -f V$*.mk -j $(TB_JOBS) $(GLS_CXXOPT) lib$*.a \
+	  >> $(GLS_VEC_DIR)/$*/build.log 2>&1 || \
+	  { grep -E 'error' $(GLS_VEC_DIR)/$*/build.log | head -n 20; exit 1; }
+	@cp $(GLS_VEC_DIR)/$*/lib$*.a $@
+
+$(GLS_VEC_DIR)/Vtb_vec_top: $(GLS_VEC_DESIGN) $(GLS_VEC_LANE_LIBS) $(VEC_TB_SRC) $(VEC_TB_INC) \
+                            $(MODEL) $(MODEL_H)
+	@mkdir -p $(@D)
+	@echo "build tb_vec_top on the vector netlist ($(GLS_VEC_SCOPE))"
+	@ulimit -v $(GLS_VMEM_KB); /usr/bin/time -v -o $(@D)/verilator.time \
+	  $(VERILATOR) $(GLS_BASE_VFLAGS) --top-module tb_vec_top --Mdir $(@D)/obj -o $(CURDIR)/$@ \
+	  $(GLS_VEC_DESIGN) $(foreach lane,$(GLS_VEC_LANES),$(GLS_VEC_DIR)/$(lane)/$(lane).sv) \
+	  $(VEC_TB_SRC) $(MODEL) $(abspath $(GLS_VEC_LANE_LIBS)) \
+	  > $(@D)/build.log 2>&1 || { grep -E '%Error' $(@D)/build.log | head -n 20; exit 1; }
+	@ulimit -v $(GLS_VMEM_KB); /usr/bin/time -v -o $(@D)/compile.time \
+	  $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_vec_top.mk -j $(TB_JOBS) $(GLS_CXXOPT) \
+	  >> $(@D)/build.log 2>&1 || { grep -E 'error' $(@D)/build.log | head -n 20; exit 1; }
+
+$(GLS_VEC_DIR)/results/%.res: $(GLS_VEC_DIR)/Vtb_vec_top tb-force
+	$(call tb_vec_run,$(GLS_VEC_DIR)/Vtb_vec_top,gls_vec)
+
+# The X check reads the vendor models of every cell, flip-flops included
 $(BUILD)/xcheck/tb_xcheck.vvp: $(GLS_NETLIST) dv/gls/tb_xcheck.v | gls-cells
 	@mkdir -p $(@D)
 	@iverilog -g2012 -s tb_xcheck -o $@ dv/gls/tb_xcheck.v $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) \
+	  > $(@D)/build.log 2>&1 || { grep -v '^.*: sorry: ifnone' $(@D)/build.log | head -n 20; exit 1; }
+
+# The whole vector netlist, top and lanes, with the black-box parameters
+# removed as for Verilator
+$(BUILD)/xcheck_vec/netlist.v: $(GLS_VEC_TOP_NET) $(GLS_VEC_LANE_NET)
+	$(call gls_spread,$^,0)
+
+$(BUILD)/xcheck_vec/tb_xcheck.vvp: $(BUILD)/xcheck_vec/netlist.v dv/gls/tb_xcheck.v | gls-cells
+	@mkdir -p $(@D)
+	@ulimit -v $(GLS_VMEM_KB); /usr/bin/time -v -o $(@D)/iverilog.time \
+	  iverilog -g2012 -s tb_xcheck -DXCHECK_TOP=$(VEC_TOP) -o $@ dv/gls/tb_xcheck.v $< \
+	  $(GLS_CELLS) $(GLS_VEC_MACROS) \
 	  > $(@D)/build.log 2>&1 || { grep -v '^.*: sorry: ifnone' $(@D)/build.log | head -n 20; exit 1; }
 
 clean:

@@ -3,6 +3,11 @@
 // ============================================================================
 `timescale 1ns / 1ps
 
+// Both blocks have the same ports, so one bench checks either netlist
+`ifndef XCHECK_TOP
+`define XCHECK_TOP cmx_top
+`endif
+
 module tb_xcheck;
 
   // ==========================================================================
@@ -48,7 +53,7 @@ module tb_xcheck;
   // ==========================================================================
   // Netlist
   // ==========================================================================
-  cmx_top dut (
+  `XCHECK_TOP dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .axil_req      (axil_req),

@@ -119,7 +119,7 @@ environment under `build/`.
 | `make test-util` | The two utilization tests alone |
 | `make synth` | ASAP7 synthesis and slow-corner timing of DIM 8 flat and DIM 32 bottom up (outside CI) |
 | `make pnr` | Layout of every DIM 8 unit, with `cmx_pe` and `cmx_post_lane` hardened as blocks (outside CI) |
-| `make gls`, `make xcheck` | The DIM 8 netlist of `make synth` in one top-level test in Verilator, and from X in Icarus (outside CI) |
+| `make gls`, `make xcheck` | The DIM 8 and vector unit netlists of `make synth` in one top-level test each in Verilator, and from X in Icarus (outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`.
