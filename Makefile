@@ -177,6 +177,15 @@ GLS_VEC_DESIGN    = rtl/cmx_pkg.sv rtl/cmx_vec_pkg.sv $(GLS_VEC_MACROS) $(GLS_VE
                     $(GLS_VEC_LIBRARY)
 endif
 
+# The vector X check reads the top netlist with every lane replaced by a
+# module whose outputs are unknown (XCHECK_VEC_LANES=unknown), which covers
+# every value that a lane netlist can give. XCHECK_VEC_LANES=netlist reads
+# the lane netlists instead, which takes more memory than the build hosts
+# can spare beside a layout.
+XCHECK_VEC_LANES ?= unknown
+XCHECK_VEC_DIR    = $(BUILD)/xcheck_vec/$(XCHECK_VEC_LANES)
+XCHECK_VEC_FILES  = $(if $(filter netlist,$(XCHECK_VEC_LANES)),$(GLS_VEC_LANE_NET),dv/gls/vec_lanes_x.v)
+
 # Virtual memory limit of each build step of the vector netlist, in KiB
 GLS_VMEM_KB ?= 12582912
 
@@ -215,8 +224,8 @@ endef
 xcheck-dim8: $(BUILD)/xcheck/tb_xcheck.vvp
 	$(call xcheck_run,vvp -n $<,$(BUILD)/xcheck/xcheck.log)
 
-xcheck-vec: $(BUILD)/xcheck_vec/tb_xcheck.vvp
-	$(call xcheck_run,ulimit -v $(GLS_VMEM_KB); /usr/bin/time -v -o $(<D)/vvp.time vvp -n $<,$(BUILD)/xcheck_vec/xcheck.log)
+xcheck-vec: $(XCHECK_VEC_DIR)/tb_xcheck.vvp
+	$(call xcheck_run,ulimit -v $(GLS_VMEM_KB); /usr/bin/time -v -o $(<D)/vvp.time vvp -n $<,$(<D)/xcheck.log)
 
 $(GLS_NETLIST) $(GLS_VEC_TOP_NET) $(GLS_VEC_LANE_NET):
 	@echo "missing $@, run make synth first"; exit 1
@@ -344,16 +353,16 @@ $(BUILD)/xcheck/tb_xcheck.vvp: $(GLS_NETLIST) dv/gls/tb_xcheck.v | gls-cells
 	@iverilog -g2012 -s tb_xcheck -o $@ dv/gls/tb_xcheck.v $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) \
 	  > $(@D)/build.log 2>&1 || { grep -v '^.*: sorry: ifnone' $(@D)/build.log | head -n 20; exit 1; }
 
-# The whole vector netlist, top and lanes, with the black-box parameters
-# removed as for Verilator
-$(BUILD)/xcheck_vec/netlist.v: $(GLS_VEC_TOP_NET) $(GLS_VEC_LANE_NET)
+$(BUILD)/xcheck_vec/netlist.v: $(GLS_VEC_TOP_NET)
 	$(call gls_spread,$^,0)
 
-$(BUILD)/xcheck_vec/tb_xcheck.vvp: $(BUILD)/xcheck_vec/netlist.v dv/gls/tb_xcheck.v | gls-cells
+$(XCHECK_VEC_DIR)/tb_xcheck.vvp: $(BUILD)/xcheck_vec/netlist.v $(XCHECK_VEC_FILES) dv/gls/tb_xcheck.v \
+                                   $(GLS_VEC_MACROS) | gls-cells
 	@mkdir -p $(@D)
+	@echo "compile the vector netlist for the X check (lanes: $(XCHECK_VEC_LANES))"
 	@ulimit -v $(GLS_VMEM_KB); /usr/bin/time -v -o $(@D)/iverilog.time \
 	  iverilog -g2012 -s tb_xcheck -DXCHECK_TOP=$(VEC_TOP) -o $@ dv/gls/tb_xcheck.v $< \
-	  $(GLS_CELLS) $(GLS_VEC_MACROS) \
+	  $(XCHECK_VEC_FILES) $(GLS_CELLS) $(GLS_VEC_MACROS) \
 	  > $(@D)/build.log 2>&1 || { grep -v '^.*: sorry: ifnone' $(@D)/build.log | head -n 20; exit 1; }
 
 clean:
