@@ -163,7 +163,7 @@ GLS_VEC_TOP_NET   = $(GLS_SYN)/results/asap7/cmx_vec_hier/base/1_2_yosys.v
 GLS_VEC_LANE_NET  = $(GLS_VEC_LANES:%=$(GLS_SYN)/results/asap7/%/base/1_2_yosys.v)
 GLS_VEC_MACROS    = $(filter rtl/cmx_regfile_model.sv rtl/fakeregfile_% rtl/fakeram7_%,$(VEC_SRC))
 GLS_VEC_TESTS    := gls_vec
-GLS_VEC_DIR      ?= $(BUILD)/gls_vec
+GLS_VEC_DIR      ?= $(BUILD)/gls_vec$(if $(filter lanes,$(GLS_VEC_SCOPE)),_lanes)
 GLS_VEC_LIBRARY   = $(GLS_VEC_DIR)/cells.v
 GLS_VEC_LANE_LIBS = $(GLS_VEC_LANES:%=$(GLS_VEC_DIR)/lib%.a)
 RES_GLS_VEC       = $(addprefix $(GLS_VEC_DIR)/results/,$(addsuffix .res,$(GLS_VEC_TESTS)))
@@ -186,7 +186,7 @@ XCHECK_VEC_LANES ?= unknown
 XCHECK_VEC_DIR    = $(BUILD)/xcheck_vec/$(XCHECK_VEC_LANES)
 XCHECK_VEC_FILES  = $(if $(filter netlist,$(XCHECK_VEC_LANES)),$(GLS_VEC_LANE_NET),dv/gls/vec_lanes_x.v)
 
-# Virtual memory limit of each build step of the vector netlist, in KiB
+# Virtual memory limit of every vector build and X check step, in KiB
 GLS_VMEM_KB ?= 12582912
 
 # Netlist build flags: no coverage, and the C++ model is compiled in a

@@ -179,6 +179,8 @@ to the acceptance of the last write):
 | Malformed descriptor behind a running command, 20% stalls | at most 16 cycles | at most 3 cycles | `make test` (`vec_desc_budget`) |
 | Abort to `ABORT_DONE` under traffic, no write after it | at most 300 cycles | at most 37 cycles | `make test` (`vec_abort_traffic`, `vec_abort_points`) |
 | Hierarchical synthesis of `cmx_vec_top`, slow corner, 400 MHz | no negative slack | 1,248,301 cells, 180,920 um2, worst slack +756.4 ps, largest fanout 2,697 (`rst_n_sync`) | `make synth` (revision 8de4582) |
+| Vector unit netlists in the top-level test `gls_vec` | pass | pass, 5 commands retired in 680 cycles, as in the RTL | `make gls` (netlists of revision b43ee31) |
+| Vector top netlist from X with every lane output unknown, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision b43ee31) |
 
 Both blocks:
 
@@ -279,7 +281,8 @@ the test that catches each row, the proof, or the reason for a waiver
 | Synthesis after the abort change | `make synth`, `make gls` and `make xcheck` ran on revision bdfb9a2. The withdrawal of untaken reads at an abort (revision 4e7a4b1) changed `cmx_cmd_ring`, `cmx_agen_a` and `cmx_agen_b` after it, and the whole matrix engine has not been synthesized since. The layouts of `cmx_seq`, `cmx_agen_a` and `cmx_agen_b`, which hold those modules, were made on revision c8e757c, which has the change. |
 | Vector synthesis after the writer change | The synthesis of `cmx_vec_top` ran on revision 8de4582. The writer, which now holds the final beat of a row and counts saturations at write acceptance, and the registered end of the row loop came after it and have not been synthesized. The select of the held beat (about 290 bits) and the write-ready input that now enables the counts are the paths to look at. |
 | Abort checks that restate | The halt assertions of `cmx_agen_a`, `cmx_agen_b` and `cmx_cmd_ring` restate the assignments they guard. The bound on reads after an abort is carried by the bind checker `dv/bind/cmx_abort_reads_sva.sv` and the testbench. In `vec_abort_last_write` the check that no request follows `ABORT_DONE` starts at the register read that shows it, not in cycle A. |
-| Flip-flop models of `make gls` | The gate-level test runs the ASAP7 flip-flops as behavioural models (`dv/gls/asap7_seq.v`), because Verilator 5.052 runs the vendor UDP tables so that one clock edge can pass a value through two flops in series. The models follow the cell function but leave out X values, timing checks and the release of one asynchronous input while the other is low (every such flop of the netlist ties one of them). `make xcheck` runs the vendor flip-flops in Icarus. |
+| Flip-flop models of `make gls` | The gate-level tests run the ASAP7 flip-flops as behavioural models (`dv/gls/asap7_seq.v`), because Verilator 5.052 runs the vendor UDP tables so that one clock edge can pass a value through two flops in series. The models follow the cell function but leave out X values, timing checks and the release of one asynchronous input while the other is low (every such flop of the netlist ties one of them). `make xcheck` runs the vendor flip-flops in Icarus. |
+| Vector X check | `make xcheck` reads the top netlist of the vector unit with every lane output unknown, which is at least as strict for the control outputs. The whole netlist of 1,248,908 cells was stopped in the Icarus compile at 9.5 GiB, when the host ran short of memory beside a layout, and has not been checked from X (`syn/README.rst` section 6.4). |
 | Flush gap in simulation | No test offers a wavefront column within three cycles of a flush, so the launch hold of `cmx_feed` is checked by the bounded drain proof, and its concurrent assertion never meets the case it guards in simulation. |
 | Register-file write mask | `wmask_in` of the macros is taken as active high and tied to all ones. Neither the liberty nor the LEF view of the platform states its polarity, and the platform Verilog of `fakeregfile_32x46` never reads it. |
 | Controls not bounded by construction | The writer's input-stage load (`take_row`) and row load, and the parameter set select of `cmx_post`, reach their loads through the buffering of synthesis. They time with margin at DIM 32. |
