@@ -177,12 +177,11 @@ GLS_VEC_DESIGN    = rtl/cmx_pkg.sv rtl/cmx_vec_pkg.sv $(GLS_VEC_MACROS) $(GLS_VE
                     $(GLS_VEC_LIBRARY)
 endif
 
-# The vector X check reads the top netlist with every lane replaced by a
-# module whose outputs are unknown (XCHECK_VEC_LANES=unknown), which covers
-# every value that a lane netlist can give. XCHECK_VEC_LANES=netlist reads
-# the lane netlists instead, which takes more memory than the build hosts
-# can spare beside a layout.
-XCHECK_VEC_LANES ?= unknown
+# The vector X check reads the whole netlist, whose Icarus compile takes
+# about 11 GiB. XCHECK_VEC_LANES=unknown replaces every lane with a module
+# whose outputs are unknown, which covers every value that a lane netlist
+# can give and takes about 3 GiB.
+XCHECK_VEC_LANES ?= netlist
 XCHECK_VEC_DIR    = $(BUILD)/xcheck_vec/$(XCHECK_VEC_LANES)
 XCHECK_VEC_FILES  = $(if $(filter netlist,$(XCHECK_VEC_LANES)),$(GLS_VEC_LANE_NET),dv/gls/vec_lanes_x.v)
 

@@ -180,7 +180,7 @@ to the acceptance of the last write):
 | Abort to `ABORT_DONE` under traffic, no write after it | at most 300 cycles | at most 37 cycles | `make test` (`vec_abort_traffic`, `vec_abort_points`) |
 | Hierarchical synthesis of `cmx_vec_top`, slow corner, 400 MHz | no negative slack | 1,248,301 cells, 180,920 um2, worst slack +756.4 ps, largest fanout 2,697 (`rst_n_sync`) | `make synth` (revision 8de4582) |
 | Vector unit netlists in the top-level test `gls_vec` | pass | pass, 5 commands retired in 680 cycles, as in the RTL | `make gls` (netlists of revision b43ee31) |
-| Vector top netlist from X with every lane output unknown, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlist of revision b43ee31) |
+| Vector unit netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlists of revision b43ee31) |
 
 Both blocks:
 
@@ -282,7 +282,7 @@ the test that catches each row, the proof, or the reason for a waiver
 | Vector synthesis after the writer change | The synthesis of `cmx_vec_top` ran on revision 8de4582. The writer, which now holds the final beat of a row and counts saturations at write acceptance, and the registered end of the row loop came after it and have not been synthesized. The select of the held beat (about 290 bits) and the write-ready input that now enables the counts are the paths to look at. |
 | Abort checks that restate | The halt assertions of `cmx_agen_a`, `cmx_agen_b` and `cmx_cmd_ring` restate the assignments they guard. The bound on reads after an abort is carried by the bind checker `dv/bind/cmx_abort_reads_sva.sv` and the testbench. In `vec_abort_last_write` the check that no request follows `ABORT_DONE` starts at the register read that shows it, not in cycle A. |
 | Flip-flop models of `make gls` | The gate-level tests run the ASAP7 flip-flops as behavioural models (`dv/gls/asap7_seq.v`), because Verilator 5.052 runs the vendor UDP tables so that one clock edge can pass a value through two flops in series. The models follow the cell function but leave out X values, timing checks and the release of one asynchronous input while the other is low (every such flop of the netlist ties one of them). `make xcheck` runs the vendor flip-flops in Icarus. |
-| Vector X check | `make xcheck` reads the top netlist of the vector unit with every lane output unknown, which is at least as strict for the control outputs. The whole netlist of 1,248,908 cells was stopped in the Icarus compile at 9.5 GiB, when the host ran short of memory beside a layout, and has not been checked from X (`syn/README.rst` section 6.4). |
+| Vector X check memory | The Icarus compile of the whole vector netlist for `make xcheck` peaked at 11.2 GiB, close to the 12 GiB limit of `GLS_VMEM_KB`, and was stopped once when a layout beside it left less than 3 GB free. `XCHECK_VEC_LANES=unknown` checks the top netlist with every lane output unknown in about 3 GiB (`syn/README.rst` section 5.1). |
 | Flush gap in simulation | No test offers a wavefront column within three cycles of a flush, so the launch hold of `cmx_feed` is checked by the bounded drain proof, and its concurrent assertion never meets the case it guards in simulation. |
 | Register-file write mask | `wmask_in` of the macros is taken as active high and tied to all ones. Neither the liberty nor the LEF view of the platform states its polarity, and the platform Verilog of `fakeregfile_32x46` never reads it. |
 | Controls not bounded by construction | The writer's input-stage load (`take_row`) and row load, and the parameter set select of `cmx_post`, reach their loads through the buffering of synthesis. They time with margin at DIM 32. |
