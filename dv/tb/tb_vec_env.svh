@@ -372,6 +372,7 @@ class tb_vec_env extends tb_ring_env;
   `include "tests_vec_ring.svh"
   `include "tests_vec_abort_reads.svh"
   `include "tests_vec_cover.svh"
+  `include "tests_vec_gls.svh"
 
   virtual task run_test(input string name);
     case (name)
@@ -412,6 +413,7 @@ class tb_vec_env extends tb_ring_env;
       "vec_cover_errors": test_vec_cover_errors();
       "vec_cover_aborts": test_vec_cover_aborts();
       "vec_cover_full": test_vec_cover_full();
+      "gls_vec": test_gls_vec();
       "vec_rate_long": test_vec_rate(VOP_SOFTMAX, 64, 4096, 0);
       "vec_rate_long_stall": test_vec_rate(VOP_SOFTMAX, 64, 4096, 20);
       "vec_rate_mid": test_vec_rate(VOP_SOFTMAX, 1024, 256, 0);

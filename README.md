@@ -119,7 +119,7 @@ environment under `build/`.
 | `make test-util` | The two utilization tests alone |
 | `make synth` | ASAP7 synthesis and slow-corner timing of DIM 8 flat and DIM 32 bottom up (outside CI) |
 | `make pnr` | Layout of every DIM 8 unit, with `cmx_pe` and `cmx_post_lane` hardened as blocks (outside CI) |
-| `make gls`, `make xcheck` | The DIM 8 netlist of `make synth` in one top-level test in Verilator, and from X in Icarus (outside CI) |
+| `make gls`, `make xcheck` | The DIM 8 and vector unit netlists of `make synth` in one top-level test each in Verilator, and from X in Icarus (outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`.
@@ -179,6 +179,8 @@ to the acceptance of the last write):
 | Malformed descriptor behind a running command, 20% stalls | at most 16 cycles | at most 3 cycles | `make test` (`vec_desc_budget`) |
 | Abort to `ABORT_DONE` under traffic, no write after it | at most 300 cycles | at most 37 cycles | `make test` (`vec_abort_traffic`, `vec_abort_points`) |
 | Hierarchical synthesis of `cmx_vec_top`, slow corner, 400 MHz | no negative slack | 1,248,942 cells, 181,014 um2, worst slack +756.4 ps, largest fanout 2,698 (`rst_n_sync`) | `make synth` (revision b43ee31) |
+| Vector unit netlists in the top-level test `gls_vec` | pass | pass, 5 commands retired in 680 cycles, as in the RTL | `make gls` (netlists of revision b43ee31) |
+| Vector unit netlist from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` (netlists of revision b43ee31) |
 
 Both blocks:
 
@@ -277,7 +279,8 @@ the test that catches each row, the proof, or the reason for a waiver
 | Router memory | The detailed router of `cmx_post` peaked at 16.3 GB on two cores, that of `cmx_stage_a` at 12.2 GB and that of `cmx_pe_array` at 10.4 GB (`make pnr`, `syn/README.rst` sections 6.2 and 6.5), so the layout of `cmx_post` needs a host with more than 16 GB of free memory. |
 | Layout run folders | The run folders of the layouts on revisions 93ab6b4 and 3dbfc3c were not kept, so their figures come from the report printed at the end of each run, and the area of `cmx_pe_array` was not recorded (`syn/README.rst` section 6.2). |
 | Abort checks that restate | The halt assertions of `cmx_agen_a`, `cmx_agen_b` and `cmx_cmd_ring` restate the assignments they guard. The bound on reads after an abort is carried by the bind checker `dv/bind/cmx_abort_reads_sva.sv` and the testbench. In `vec_abort_last_write` the check that no request follows `ABORT_DONE` starts at the register read that shows it, not in cycle A. |
-| Flip-flop models of `make gls` | The gate-level test runs the ASAP7 flip-flops as behavioural models (`dv/gls/asap7_seq.v`), because Verilator 5.052 runs the vendor UDP tables so that one clock edge can pass a value through two flops in series. The models follow the cell function but leave out X values, timing checks and the release of one asynchronous input while the other is low (every such flop of the netlist ties one of them). `make xcheck` runs the vendor flip-flops in Icarus. |
+| Flip-flop models of `make gls` | The gate-level tests run the ASAP7 flip-flops as behavioural models (`dv/gls/asap7_seq.v`), because Verilator 5.052 runs the vendor UDP tables so that one clock edge can pass a value through two flops in series. The models follow the cell function but leave out X values, timing checks and the release of one asynchronous input while the other is low (every such flop of the netlist ties one of them). `make xcheck` runs the vendor flip-flops in Icarus. |
+| Vector X check memory | The Icarus compile of the whole vector netlist for `make xcheck` peaked at 11.2 GiB, close to the 12 GiB limit of `GLS_VMEM_KB`, and was stopped once when a layout beside it left less than 3 GB free. `XCHECK_VEC_LANES=unknown` checks the top netlist with every lane output unknown in about 3 GiB (`syn/README.rst` section 5.1). |
 | Flush gap in simulation | No test offers a wavefront column within three cycles of a flush, so the launch hold of `cmx_feed` is checked by the bounded drain proof, and its concurrent assertion never meets the case it guards in simulation. |
 | Register-file write mask | `wmask_in` of the macros is taken as active high and tied to all ones. Neither the liberty nor the LEF view of the platform states its polarity, and the platform Verilog of `fakeregfile_32x46` never reads it. |
 | Controls not bounded by construction | The writer's input-stage load (`take_row`) and row load, and the parameter set select of `cmx_post`, reach their loads through the buffering of synthesis. They time with margin at DIM 32. |
