@@ -335,7 +335,9 @@ of ``make test`` that cover them.
        and freed when the output pass takes the statistics, and row math
        accepts one row per cycle.
      - ``vec_rate_short``, ``vec_rate_short_stall`` (rate reported), and
-       ``vec_rate_mid`` for the L = 256 target
+       ``vec_rate_mid`` for the L = 256 target. The proofs
+       ``vec_stats_slots`` and ``vec_stats_fifo`` for the slot count and
+       the FIFO
    * - V3
      - FP32 intermediates overflowed or flushed for legal finite inputs.
        x = -1.5 x 2^127 with c = log2 e rounded t to -inf and wrote zeros

@@ -770,3 +770,118 @@ values) and every significand of the reciprocal and reciprocal square
 root gave worst errors of 0.515, 0.511 and 0.505 ULP. The ``+exhaustive``
 runs of the reciprocal and reciprocal square root benches (2^23 and 2^24
 inputs) have passed, but they are not part of ``make test``.
+
+6 Formal proofs
+===============
+
+``make formal`` runs the vector unit's proofs beside the matrix engine's,
+under the same rules. A proof passes only when its engine returns PASS,
+every harness starts from reset and lets reset return at any later cycle,
+and each harness states its assumptions on the environment as ``assume``
+statements. The control proofs instantiate ``cmx_vec_seq`` with
+``cmx_csr`` in ``dv/formal/fv_vec_seq.sv``, with 8 ring entries. The row
+order and abort proofs run with 4 statistics slots and commands of 1 to 5
+rows, and the slot proof with 2 slots and 1 to 3 rows, so that in both
+sizes a command has more rows than slots. The statistics FIFO proof
+instantiates ``cmx_vec_rowmath`` with 4 slots in
+``dv/formal/fv_vec_rowmath.sv``. Each proof can be run alone with the make
+target in the table. The proofs are listed in the following table.
+
+.. list-table:: Vector unit formal proofs
+   :header-rows: 1
+   :widths: 30 12 11 25 11 11
+
+   * - Property
+     - Module
+     - Proof kind and depth
+     - Assumptions
+     - SVA twin
+     - Make target
+   * - Each pass takes the rows of an accepted command in row order, each
+       once, with ``last`` on the final row and none past it. A port B row
+       follows its ready pulse and, for the norms, ``load_done``, and has
+       ``skip`` set exactly when its statistics or the parameter load saw a
+       read error. No job is presented outside a started command. The loop
+       ends once, after as many row completions as the command has rows.
+       A started command retires only after its loop end or an abort, and
+       every accepted command gets one status entry and retires once
+     - ``cmx_vec_seq``, ``cmx_csr``
+     - PDR, unbounded
+     - A, B, C, D
+     - ``cmx_vec_seq_sva``
+     - ``build/formal/vec_seq_rows.res``
+   * - A statistics slot is taken by each port A job and freed by each pop,
+       never past ``stats_slots``. Rows sent to row math and not yet
+       popped stay within the FIFO depth. Every slot is back and every row
+       was formed once at the loop end. After a flush the slot and ready
+       counts, the statistics error FIFO and the row jobs are empty
+     - ``cmx_vec_seq``, ``cmx_csr``
+     - PDR, unbounded
+     - A, B, C, D
+     - ``cmx_vec_slots_sva``
+     - ``build/formal/vec_stats_slots.res``
+   * - Every push into the statistics FIFO finds room, each push gives one
+       ready pulse, a pop always finds an entry, and the FIFO holds the
+       pushed rows not yet popped. After a flush the row math pipeline and
+       the FIFO are empty and no ready pulse follows
+     - ``cmx_vec_rowmath``
+     - k-induction, depth 12 (closes)
+     - E
+     - ``cmx_vec_slots_sva``
+     - ``build/formal/vec_stats_fifo.res``
+   * - ``ABORT_DONE`` follows the abort within 110 cycles
+     - ``cmx_vec_seq``, ``cmx_csr``
+     - PDR, unbounded
+     - C, F
+     - ``cmx_abort_sva`` bound into ``cmx_vec_top``
+     - ``build/formal/vec_abort_bound.res``
+
+The assumptions are the following. The first five describe the units
+around the sequencer and row math as their own contracts describe them,
+and only F is timing.
+
+* A. The datapath keeps row order. A ready pulse comes only for a row
+  whose port A job was taken, a pop only for a row whose port B job was
+  taken, and a row done only for a popped row. The row done of the row
+  whose port B job carried ``last`` has ``cmd_last`` set, and no other.
+  Nothing comes back between a flush or a command start and the next job.
+  The order through the address generators, the statistics path and the
+  output path is not proved, and one pop per port B row is the contract of
+  ``cmx_vec_out``.
+* B. ``load_done`` pulses once per norm command after the parameter load
+  job is taken, and ``load_err`` rises only between that and
+  ``load_done`` and stays set until the next command start or flush.
+* C. Validation is replaced by its five-stage timing with a free verdict,
+  and the descriptor read is answered once, no earlier than the next
+  cycle. A descriptor that is read without error has 1 to 5 rows, since
+  validation rejects a zero row count and the proofs run at 5 rows. The
+  abort bound leaves the row count and the datapath pulses free.
+* D. The address generators take jobs whenever they like, and the idle
+  reports of the read ports and the writer are free.
+* E. Row math sees the sequencer's slot limit as an assumption: rows
+  entering it and not yet popped stay below ``stats_slots``, a row is
+  popped only after its ready pulse, and a command starts only once every
+  row of the previous one is popped. The slot proof proves the first and
+  the last of these for the sequencer, and the row order proof that a
+  port B row follows its ready pulse.
+* F. The scratchpad takes a presented request within 8 cycles and answers
+  a read within 32 cycles of taking it, and the read ports and the writer
+  report idle from 90 cycles after ``halt`` rises until the flush, as in
+  the matrix engine's abort proof. This port drain time is argued, not
+  proved.
+
+The SVA twins are bound into every simulation build of the vector unit
+(``VEC_BIND_SRC`` of ``dv/tests.mk``). They check the same properties
+against the real datapath, so assumptions A, B and E are exercised there
+rather than assumed, and the error flags of the rows wait in a queue
+instead of a fixed array. The abort twin is the matrix engine's checker
+bound into ``cmx_vec_top`` with the proved bound of 110 cycles. It applies
+the bound only to aborts whose ports met the stall limits of F, and it
+does not check the port drain time of F itself.
+
+The FIFO proof is a k-induction, so the harness also asserts the
+invariants that make it inductive: the rows in the row math pipeline
+equal the rows entered and not yet pushed, the later stages are empty
+during SOFTMAX, and the fill levels of the FIFO's RAM and output stage
+agree. The statistics FIFO of the product has 64 entries on register-file
+macros, and the proof runs the same ``cmx_ram_fifo`` at 4 entries.

@@ -29,7 +29,8 @@ export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-BIND_SRC := $(wildcard dv/bind/*.sv)
+# The vector checkers import the vector package, so only vector builds read them
+BIND_SRC := $(filter-out dv/bind/cmx_vec_%,$(wildcard dv/bind/*.sv))
 TB_COMMON_SRC := dv/tb/tb_cmx_if.sv dv/tb/tb_common_pkg.sv
 TB_COMMON_INC := dv/tb/cmx_spad_dpi.svh dv/tb/tb_ring_env.svh
 TB_SRC := $(TB_COMMON_SRC) dv/tb/tb_cmx_pkg.sv dv/tb/tb_spad_rd.sv \
@@ -223,10 +224,12 @@ $(BUILD)/dim32/results/%.res: $(BUILD)/dim32/Vtb_top tb-force
 # Vector unit top level
 # ----------------------------------------------------------------------------
 # One model of tb_vec_top serves every vector test. A bind file whose target
-# module is not in the design binds nothing, so every bind file is read.
+# module is not in the design binds nothing, so the matrix bind files are
+# read as well.
 VEC_RTL_F    := rtl/cmx_vec.f
 VEC_RTL_SRC  := $(shell cat $(VEC_RTL_F) 2>/dev/null)
-VEC_BIND_SRC := $(BIND_SRC)
+VEC_BIND_SRC := $(BIND_SRC) dv/bind/cmx_vec_seq_sva.sv dv/bind/cmx_vec_slots_sva.sv \
+                dv/bind/cmx_vec_abort_sva.sv
 VEC_TB_SRC := $(TB_COMMON_SRC) dv/tb/tb_vec_pkg.sv dv/tb/tb_spad_rd.sv dv/tb/tb_spad_wr.sv \
               dv/tb/tb_checks.sv dv/tb/tb_vec_top.sv
 VEC_TB_INC := $(TB_COMMON_INC) dv/tb/cmx_vec_dpi.svh dv/tb/tb_vec_env.svh \
