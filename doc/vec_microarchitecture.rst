@@ -781,8 +781,8 @@ and each harness states its assumptions on the environment as ``assume``
 statements. The control proofs instantiate ``cmx_vec_seq`` with
 ``cmx_csr`` in ``dv/formal/fv_vec_seq.sv``, with 8 ring entries. The row
 order and abort proofs run with 4 statistics slots and commands of 1 to 5
-rows, and the slot proof with 2 slots and 1 to 3 rows, so that in both
-sizes a command has more rows than slots. The statistics FIFO proof
+rows, and the slot and row bound proofs with 2 slots and 1 to 3 rows, so
+that in both sizes a command has more rows than slots. The statistics FIFO proof
 instantiates ``cmx_vec_rowmath`` with 4 slots in
 ``dv/formal/fv_vec_rowmath.sv``. Each proof can be run alone with the make
 target in the table. The proofs are listed in the following table.
@@ -835,10 +835,19 @@ target in the table. The proofs are listed in the following table.
      - C, F
      - ``cmx_abort_sva`` bound into ``cmx_vec_top``
      - ``build/formal/vec_abort_bound.res``
+   * - With ports that do not stall, a row is done within 40 cycles of
+       its port A job, and the loop of a command ends within 60 cycles of
+       its start
+     - ``cmx_vec_seq``, ``cmx_csr``
+     - Bounded, 80 cycles
+     - A, B, C, D, G
+     - ``cmx_vec_row_bound_sva``
+     - ``build/formal/vec_row_bound.row.res``,
+       ``build/formal/vec_row_bound.command.res``
 
 The assumptions are the following. The first five describe the units
 around the sequencer and row math as their own contracts describe them,
-and only F is timing.
+and only F and G are timing.
 
 * A. The datapath keeps row order. A ready pulse comes only for a row
   whose port A job was taken, a pop only for a row whose port B job was
@@ -853,13 +862,14 @@ and only F is timing.
   ``load_done`` and stays set until the next command start or flush.
 * C. Validation is replaced by its five-stage timing with a free verdict,
   and the descriptor read is answered once, no earlier than the next
-  cycle. A descriptor that is read without error has 1 to 5 rows, since
-  validation rejects a zero row count and the proofs run at 5 rows. The
-  abort bound leaves the row count and the datapath pulses free.
+  cycle. A descriptor that is read without error has 1 to 5 rows (1 to 3
+  in the slot and row bound proofs), since validation rejects a zero row
+  count and the proofs run at those sizes. The abort bound leaves the row
+  count and the datapath pulses free.
 * D. The address generators take jobs whenever they like, and the idle
   reports of the read ports and the writer are free.
 * E. Row math sees the sequencer's slot limit as an assumption: rows
-  entering it and not yet popped stay below ``stats_slots``, a row is
+  entering it and not yet popped never exceed ``stats_slots``, a row is
   popped only after its ready pulse, and a command starts only once every
   row of the previous one is popped. The slot proof proves the first and
   the last of these for the sequencer, and the row order proof that a
@@ -869,6 +879,14 @@ and only F is timing.
   report idle from 90 cycles after ``halt`` rises until the flush, as in
   the matrix engine's abort proof. This port drain time is argued, not
   proved.
+* G. No abort is taken. Each address generator takes a presented job
+  within 2 cycles. The oldest row waiting for its ready pulse gets it
+  within 8 cycles, the oldest row waiting for its pop gets it within 4 and
+  the oldest popped row its row done within 4, each counted from the
+  later of its own event and the previous row's. ``load_done`` follows
+  the parameter load job within 8 cycles. These are small stand-ins for
+  the real latencies, so the bound says that the sequencer never waits
+  without a cause, not how long a row takes in the product.
 
 The SVA twins are bound into every simulation build of the vector unit
 (``VEC_BIND_SRC`` of ``dv/tests.mk``). They check the same properties
@@ -878,6 +896,18 @@ instead of a fixed array. The abort twin is the matrix engine's checker
 bound into ``cmx_vec_top`` with the proved bound of 110 cycles. It applies
 the bound only to aborts whose ports met the stall limits of F, and it
 does not check the port drain time of F itself.
+
+The row bound proof is bounded because PDR had not closed on the age
+counters after 17 minutes. It covers every trace of 80 cycles from reset,
+so a command is covered in full only if it starts early enough to reach
+its bound within them. A row is timed from its port A job, so the wait for
+a free slot before it falls under the command bound. The row bound twin
+applies the bound only to rows whose stages all met the latencies of G
+since the command started.
+A row's ready pulse follows the pop of its last port A beat by 49 cycles
+or more (section 3.5), far above the 8 cycles of G, so the twin's
+condition never holds in simulation and its bound is checked in the proof
+alone.
 
 The FIFO proof is a k-induction, so the harness also asserts the
 invariants that make it inductive: the rows in the row math pipeline

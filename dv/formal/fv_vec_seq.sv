@@ -33,7 +33,8 @@ module fv_vec_seq
     input logic                         nan_out,
     input logic                         rd_a_idle,
     input logic                         rd_b_idle,
-    input logic                         wr_idle
+    input logic                         wr_idle,
+    input logic          [         2:0] watch_row
 );
 
   localparam int unsigned CheckStages = 5;
@@ -501,6 +502,109 @@ module fv_vec_seq
 
   assert property (@(posedge clk) !rst_n || desc_open <= 2'd1);
   assert property (@(posedge clk) !rst_n || 32'(abort_age_q) <= AbortBound);
+`endif
+
+`ifdef FV_VEC_ROW_BOUND
+  // ==========================================================================
+  // Row completion bound
+  // ==========================================================================
+  // Ports that do not stall: each unit takes a presented job within JobWait
+  // cycles, and the oldest row waiting at each stage of the datapath leaves
+  // it within the stage's latency. A watched row, chosen freely, is timed
+  // from the cycle its port A job is formed to its row done. No abort is
+  // taken, as an aborted row is never done.
+  localparam int unsigned JobWait = 2;
+  localparam int unsigned StatsLatency = 8;
+  localparam int unsigned PopLatency = 4;
+  localparam int unsigned DoneLatency = 4;
+  localparam int unsigned LoadLatency = 8;
+  localparam int unsigned RowBound = `FV_VEC_ROW_LIMIT;
+  localparam int unsigned CommandBound = `FV_VEC_COMMAND_LIMIT;
+
+  logic   [3:0] a_wait_q;
+  logic   [3:0] b_wait_q;
+  logic   [3:0] pload_wait_q;
+  logic   [3:0] stats_age_q;
+  logic   [3:0] pop_age_q;
+  logic   [3:0] done_age_q;
+  logic   [3:0] load_age_q;
+  logic   [6:0] row_age_q;
+  logic   [6:0] command_age_q;
+  logic         row_open_q;
+  logic         command_open_q;
+  count_t       formed_rows_q;
+  count_t       watch_q;
+
+  always_ff @(posedge clk) watch_q <= watch_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_wait_q       <= '0;
+      b_wait_q       <= '0;
+      pload_wait_q   <= '0;
+      stats_age_q    <= '0;
+      pop_age_q      <= '0;
+      done_age_q     <= '0;
+      load_age_q     <= '0;
+      row_age_q      <= '0;
+      command_age_q  <= '0;
+      row_open_q     <= 1'b0;
+      command_open_q <= 1'b0;
+      formed_rows_q  <= '0;
+    end else begin
+      a_wait_q <= (row_a_valid && !row_a_ready) ? a_wait_q + 1'b1 : '0;
+      b_wait_q <= (row_b_valid && !row_b_ready) ? b_wait_q + 1'b1 : '0;
+      pload_wait_q <= (pload_valid && !pload_ready) ? pload_wait_q + 1'b1 : '0;
+      stats_age_q <= (ready_q < a_taken_q && !ready_valid && !restart) ? stats_age_q + 1'b1 : '0;
+      pop_age_q <= (popped_q < b_taken_q && !stats_pop && !restart) ? pop_age_q + 1'b1 : '0;
+      done_age_q <= (done_q < popped_q && !row_done_valid && !restart) ? done_age_q + 1'b1 : '0;
+      load_age_q <= (pload_taken_q && !loaded_q && !load_done && !restart) ? load_age_q + 1'b1 : '0;
+
+      if (restart) formed_rows_q <= '0;
+      else formed_rows_q <= formed_rows_q + count_t'(u_dut.pass_load[0]);
+
+      if (restart) begin
+        row_open_q <= 1'b0;
+        row_age_q  <= '0;
+      end else if (u_dut.pass_load[0] && formed_rows_q == watch_q) begin
+        row_open_q <= 1'b1;
+        row_age_q  <= 7'd1;
+      end else if (row_done_valid && done_q == watch_q) begin
+        row_open_q <= 1'b0;
+      end else if (row_open_q && row_age_q != '1) begin
+        row_age_q <= row_age_q + 1'b1;
+      end
+
+      if (cmd_start) begin
+        command_open_q <= 1'b1;
+        command_age_q  <= 7'd1;
+      end else if (u_dut.loop_done || halt || flush) begin
+        command_open_q <= 1'b0;
+      end else if (command_open_q && command_age_q != '1) begin
+        command_age_q <= command_age_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!init_q) assume (watch_row == watch_q);
+    if (rst_n) begin
+      assume (!abort);
+      assume (32'(a_wait_q) < JobWait - 1 || !row_a_valid || row_a_ready);
+      assume (32'(b_wait_q) < JobWait - 1 || !row_b_valid || row_b_ready);
+      assume (32'(pload_wait_q) < JobWait - 1 || !pload_valid || pload_ready);
+      assume (32'(stats_age_q) < StatsLatency - 1 || ready_q == a_taken_q || ready_valid || restart);
+      assume (32'(pop_age_q) < PopLatency - 1 || popped_q == b_taken_q || stats_pop || restart);
+      assume (32'(done_age_q) < DoneLatency - 1 || done_q == popped_q || row_done_valid || restart);
+      assume (32'(load_age_q) < LoadLatency - 1 || !pload_taken_q || loaded_q || load_done || restart);
+    end
+  end
+
+`ifdef FV_VEC_COMMAND
+  assert property (@(posedge clk) !rst_n || !command_open_q || 32'(command_age_q) <= CommandBound);
+`else
+  assert property (@(posedge clk) !rst_n || !row_open_q || 32'(row_age_q) <= RowBound);
+`endif
 `endif
 
 endmodule
