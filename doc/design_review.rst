@@ -331,11 +331,14 @@ of ``make test`` that cover them.
        row-end latency (about 45 cycles), so 16 slots gave at most 16 rows
        per 45 cycles.
      - medium
-     - The FIFO holds 64 rows, a slot is taken at the first statistics read
-       and freed when the output pass takes the statistics, and row math
+     - The FIFO holds 64 rows, a slot is taken when the row's port A job is
+       formed, just before its first statistics read, and freed when the
+       output pass takes the statistics, and row math
        accepts one row per cycle.
      - ``vec_rate_short``, ``vec_rate_short_stall`` (rate reported), and
-       ``vec_rate_mid`` for the L = 256 target
+       ``vec_rate_mid`` for the L = 256 target. The proofs
+       ``vec_stats_slots`` and ``vec_stats_fifo`` for the slot count and
+       the FIFO
    * - V3
      - FP32 intermediates overflowed or flushed for legal finite inputs.
        x = -1.5 x 2^127 with c = log2 e rounded t to -inf and wrote zeros
