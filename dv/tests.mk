@@ -29,7 +29,7 @@ export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-BIND_SRC := $(wildcard dv/bind/*.sv)
+BIND_SRC := $(filter-out dv/bind/cmx_vec_%,$(wildcard dv/bind/*.sv))
 TB_COMMON_SRC := dv/tb/tb_cmx_if.sv dv/tb/tb_common_pkg.sv
 TB_COMMON_INC := dv/tb/cmx_spad_dpi.svh dv/tb/tb_ring_env.svh
 TB_SRC := $(TB_COMMON_SRC) dv/tb/tb_cmx_pkg.sv dv/tb/tb_spad_rd.sv \
@@ -223,10 +223,11 @@ $(BUILD)/dim32/results/%.res: $(BUILD)/dim32/Vtb_top tb-force
 # Vector unit top level
 # ----------------------------------------------------------------------------
 # One model of tb_vec_top serves every vector test. A bind file whose target
-# module is not in the design binds nothing, so every bind file is read.
+# module is not in the design binds nothing, so every bind file is read. The
+# vector checkers import cmx_vec_pkg, which the matrix builds do not read.
 VEC_RTL_F    := rtl/cmx_vec.f
 VEC_RTL_SRC  := $(shell cat $(VEC_RTL_F) 2>/dev/null)
-VEC_BIND_SRC := $(BIND_SRC)
+VEC_BIND_SRC := $(BIND_SRC) dv/bind/cmx_vec_rd_credit_sva.sv dv/bind/cmx_vec_out_credit_sva.sv
 VEC_TB_SRC := $(TB_COMMON_SRC) dv/tb/tb_vec_pkg.sv dv/tb/tb_spad_rd.sv dv/tb/tb_spad_wr.sv \
               dv/tb/tb_checks.sv dv/tb/tb_vec_top.sv
 VEC_TB_INC := $(TB_COMMON_INC) dv/tb/cmx_vec_dpi.svh dv/tb/tb_vec_env.svh \
