@@ -227,7 +227,8 @@ $(BUILD)/dim32/results/%.res: $(BUILD)/dim32/Vtb_top tb-force
 # vector checkers import cmx_vec_pkg, which the matrix builds do not read.
 VEC_RTL_F    := rtl/cmx_vec.f
 VEC_RTL_SRC  := $(shell cat $(VEC_RTL_F) 2>/dev/null)
-VEC_BIND_SRC := $(BIND_SRC) dv/bind/cmx_vec_rd_credit_sva.sv dv/bind/cmx_vec_out_credit_sva.sv
+VEC_BIND_SRC := $(BIND_SRC) dv/bind/cmx_vec_writer_sva.sv dv/bind/cmx_vec_rd_credit_sva.sv \
+                dv/bind/cmx_vec_out_credit_sva.sv
 VEC_TB_SRC := $(TB_COMMON_SRC) dv/tb/tb_vec_pkg.sv dv/tb/tb_spad_rd.sv dv/tb/tb_spad_wr.sv \
               dv/tb/tb_checks.sv dv/tb/tb_vec_top.sv
 VEC_TB_INC := $(TB_COMMON_INC) dv/tb/cmx_vec_dpi.svh dv/tb/tb_vec_env.svh \

@@ -14,7 +14,7 @@ FORMAL_TIMEOUT ?= 1200
 FORMAL_DIR     := dv/formal
 
 # Proofs are FILE or FILE.TASK for dv/formal/FILE.sby, the longest first
-FORMAL_PROOFS := abort_bound writer_region drain_credit rd_mux_order \
+FORMAL_PROOFS := vec_writer_region abort_bound writer_region drain_credit rd_mux_order \
                  vec_out_credit vec_read_credit.port_a vec_read_credit.port_b counters \
                  fifo_order.depth3 fifo_order.depth4 seq_retire
 
