@@ -770,3 +770,97 @@ values) and every significand of the reciprocal and reciprocal square
 root gave worst errors of 0.515, 0.511 and 0.505 ULP. The ``+exhaustive``
 runs of the reciprocal and reciprocal square root benches (2^23 and 2^24
 inputs) have passed, but they are not part of ``make test``.
+
+6 Formal proofs
+===============
+
+``make formal`` runs SymbiYosys on the vector units as it does on the
+matrix engine. Each harness under ``dv/formal`` starts from reset, drives
+the unit's inputs with the contracts of the sections above as assumptions
+and checks the property with clocked assertions. A proof passes only when
+its engine returns PASS, and a proof by k-induction passes only when its
+induction step closes. The proofs are listed in the following table.
+
+.. list-table:: Vector unit formal proofs
+   :header-rows: 1
+   :widths: 26 13 12 23 13 13
+
+   * - Property
+     - Module
+     - Proof kind and depth
+     - Assumptions
+     - SVA twin
+     - Make target
+   * - Every write presented lies in beat b of a row r of the command,
+       with r below R and b below ``y_row_beats``, at ``y_base + r
+       y_stride + b``, with strobes on exactly the row's bytes of that
+       beat. A command that has finished or was flushed leaves nothing in
+       the writer
+     - ``cmx_vec_writer``
+     - k-induction, depth 2 (closes)
+     - Validated commands of up to 3 rows of up to 40 elements in every
+       format pairing, with any 16-bit ``y_base`` and ``y_stride``. A
+       command starts after the last row of the previous one is done or
+       after a flush. Rows arrive in order, a read row as the slices of
+       its first 1 to all beats, a suppressed or unread row as one marker.
+       Error bits, write ready, ``halt`` and ``flush`` are free
+     - ``cmx_vec_writer_sva``, and the command start assertion of
+       ``cmx_vec_writer``
+     - ``vec_writer_region``
+   * - Reads open plus responses queued never pass the credits, no
+       response meets a full response FIFO, the credit count equals the
+       reads open plus responses queued, and a flush finds no read open
+       and leaves every credit returned
+     - ``cmx_vec_agen`` with ``cmx_rd_mux`` and the response FIFO
+     - PDR, unbounded
+     - ``rd_outstanding`` and ``rsp_depth`` of 4. Port A with the
+       descriptor reads ahead, port B with the parameter load. Jobs, tag
+       room, port handshakes, stray responses and pops are free. A flush
+       comes only under ``halt`` with the read port idle
+     - ``cmx_vec_rd_credit_sva`` (both ports)
+     - ``vec_read_credit.port_a``, ``vec_read_credit.port_b``
+   * - Unpack B issues a slice only with a credit, the lanes never push
+       into a full output buffer, the writer sees no slice that was not
+       issued, the credit count equals the slices held, and a flush
+       returns every credit
+     - ``cmx_vec_unpack`` (instance B) with ``cmx_vec_out``
+     - k-induction, depth 3 (closes)
+     - Product configuration (``out_depth`` 32, 28 lane cycles). Tags,
+       beats, statistics, write ready, the command and ``flush`` are free
+       in every cycle
+     - ``cmx_vec_out_credit_sva``
+     - ``vec_out_credit``
+
+The make target of each proof is ``make build/formal/<target>.res``.
+
+The writer proof leaves slice values free, so the encoders, the beat data
+and the saturation and NaN counts are outside the cone of its properties,
+and the script removes them before the proof. The harness lists the
+candidate rows and beats of a write instead of subtracting addresses,
+because no solver here closed on the subtraction. Bounded runs of the same
+property without induction did not get past about 13 cycles, so the proof
+carries helper invariants: the slices in flight, from the writer's
+position through the pack FIFO, the encoder stages and the offered slice
+to the next slice of the stream, follow each other in row and slice order,
+the row address is the base of the writer's row, the write queue holds
+only writes inside the region, the row ends in the queue make up the
+difference between the writer's row count and the rows done, and the
+registered command fields match the command outside its start cycle.
+
+The read credit proof takes the credit return from the response FIFO pop,
+as ``cmx_vec_top`` wires it, and that wiring is checked by the SVA twin
+only. The proof covers a configuration in which ``rd_outstanding`` is at
+most ``rsp_depth``. Nothing checks that relation at elaboration, and a
+response FIFO smaller than the credits overflows. At the product sizes of
+32 the PDR engine did not close within 4 minutes.
+
+The output credit proof carries the invariants that the credits held are
+the slices in the lane track plus the buffer fill, that ``emit_allow`` is
+high only below the depth, and that the buffer's RAM words, pending read
+and output stage add up to its fill.
+
+Each property is also a concurrent assertion in a checker under
+``dv/bind``, compiled into every simulation build of the vector unit. The
+writer checker computes the row and beat of each write by division, and
+the credit checkers count reads, responses and slices at the ports of the
+units and compare the design's own credit counts with them.
