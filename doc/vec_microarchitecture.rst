@@ -836,23 +836,23 @@ The make target of each proof is ``make build/formal/<target>.res``.
 The writer proof leaves slice values free, so the encoders, the beat data
 and the saturation and NaN counts are outside the cone of its properties,
 and the script removes them before the proof. The harness lists the
-candidate rows and beats of a write instead of subtracting addresses,
-because no solver here closed on the subtraction. Bounded runs of the same
-property without induction did not get past about 13 cycles, so the proof
-carries helper invariants: the slices in flight, from the writer's
-position through the pack FIFO, the encoder stages and the offered slice
-to the next slice of the stream, follow each other in row and slice order,
-the row address is the base of the writer's row, the write queue holds
-only writes inside the region, the row ends in the queue make up the
-difference between the writer's row count and the rows done, and the
-registered command fields match the command outside its start cycle.
+candidate rows and beats of a write and compares each with the write.
+Bounded runs of the property alone stalled after a dozen cycles, short of
+one full command, so the proof carries helper invariants: the slices in
+flight, from the writer's position through the pack FIFO, the encoder
+stages and the offered slice to the next slice of the stream, follow each
+other in row and slice order. The row address is the base of the writer's
+row, the write queue holds only writes inside the region, the row ends in
+the queue make up the difference between the writer's row count and the
+rows done, and the registered command fields match the command outside
+its start cycle.
 
 The read credit proof takes the credit return from the response FIFO pop,
 as ``cmx_vec_top`` wires it, and that wiring is checked by the SVA twin
 only. The proof covers a configuration in which ``rd_outstanding`` is at
 most ``rsp_depth``. Nothing checks that relation at elaboration, and a
-response FIFO smaller than the credits overflows. At the product sizes of
-32 the PDR engine did not close within 4 minutes.
+response FIFO smaller than the credits overflows. PDR did not close at the
+product sizes of 32 within a few minutes, so the proof runs with 4.
 
 The output credit proof carries the invariants that the credits held are
 the slices in the lane track plus the buffer fill, that ``emit_allow`` is

@@ -158,10 +158,13 @@ module fv_vec_out
   assert property (@(posedge clk) !rst_n || !flushed_q ||
                    (u_dut.held_q == '0 && emit_allow && !oslice_valid));
 
-  // Helper invariants for the induction: the credits are the slices in the
-  // lanes plus the buffer fill, a credit is offered only below the depth,
-  // and the buffer's RAM and output stage add up to its fill.
-  logic [CountWidth-1:0] in_lanes;
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // The credits are the slices in the lanes plus the buffer fill, a credit
+  // is offered only below the depth, and the buffer's RAM and output stage
+  // add up to its fill.
+  count_t in_lanes;
 
   always_comb begin
     in_lanes = '0;
