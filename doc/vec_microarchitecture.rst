@@ -833,6 +833,12 @@ induction step closes. The proofs are listed in the following table.
 
 The make target of each proof is ``make build/formal/<target>.res``.
 
+``vec_writer_reach`` runs the writer harness in cover mode. It must reach,
+within 16 cycles of reset, a write of the third row with a partial strobe,
+a write of a second command, a write of a command started after an abort
+flush, a suppressed row that ends on a write, and a held final beat, so
+the assumptions of the writer proof leave those cases open.
+
 The writer proof leaves slice values free, so the encoders, the beat data
 and the saturation and NaN counts are outside the cone of its properties,
 and the script removes them before the proof. The harness lists the

@@ -16,7 +16,7 @@ FORMAL_DIR     := dv/formal
 # Proofs are FILE or FILE.TASK for dv/formal/FILE.sby, the longest first
 FORMAL_PROOFS := vec_writer_region abort_bound writer_region drain_credit rd_mux_order \
                  vec_out_credit vec_read_credit.port_a vec_read_credit.port_b counters \
-                 fifo_order.depth3 fifo_order.depth4 seq_retire
+                 vec_writer_reach fifo_order.depth3 fifo_order.depth4 seq_retire
 
 # Known failures still run and are reported, but do not fail the target.
 # Each entry is a proof name, with its reason in the known-issues list.

@@ -480,4 +480,36 @@ module fv_vec_writer
     end
   end
 
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+  // A write in each case that the proof covers, reached from reset by
+  // vec_writer_reach.sby
+  logic [1:0] starts_q;
+  logic       after_flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starts_q      <= '0;
+      after_flush_q <= 1'b0;
+    end else begin
+      if (cmd_start && starts_q != 2'd3) starts_q <= starts_q + 1'b1;
+      if (flush && cmd_open_q) after_flush_q <= 1'b1;
+    end
+  end
+
+  // Third row, with a partial tail strobe
+  cover property (@(posedge clk) rst_n && wr_req_valid && wr_req_ready && rows_done_q == 2 &&
+                  wr_req.strb != '1);
+
+  // Second command, and a command after an abort flush
+  cover property (@(posedge clk) rst_n && wr_req_valid && wr_req_ready && starts_q == 2);
+  cover property (@(posedge clk) rst_n && wr_req_valid && wr_req_ready && after_flush_q &&
+                  cmd_open_q);
+
+  // Row with a dropped beat ending on a write, and a held final beat
+  cover property (@(posedge clk) rst_n && row_done_valid && row_done.suppressed &&
+                  u_dut.queue_head.write);
+  cover property (@(posedge clk) rst_n && u_dut.step_take && u_dut.tail);
+
 endmodule

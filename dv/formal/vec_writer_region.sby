@@ -7,7 +7,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -f rtl/cmx_vec.f fv_vec_writer.sv --top fv_vec_writer

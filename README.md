@@ -101,9 +101,9 @@ and its units in `doc/vec_microarchitecture.rst`.
 ## Use
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
-with Yices and the ABC PDR engine, Python 3.11 with NumPy and ml-dtypes, and
-for the implementation targets the OpenROAD flow with ASAP7 and Icarus
-Verilog. `.ci/run` installs the Debian packages it needs when they are
+with Yices, Bitwuzla and the ABC PDR engine, Python 3.11 with NumPy and
+ml-dtypes, and for the implementation targets the OpenROAD flow with ASAP7
+and Icarus Verilog. `.ci/run` installs the Debian packages it needs when they are
 missing (among them ccache, which serves the compiled C++ of unchanged
 modules to the mutant builds) and the Python packages into a virtual
 environment under `build/`.
