@@ -812,13 +812,15 @@ induction step closes. The proofs are listed in the following table.
        reads open plus responses queued, and a flush finds no read open
        and leaves every credit returned
      - ``cmx_vec_agen`` with ``cmx_rd_mux`` and the response FIFO
-     - PDR, unbounded
-     - ``rd_outstanding`` and ``rsp_depth`` of 4. Port A with the
-       descriptor reads ahead, port B with the parameter load. Jobs, tag
-       room, port handshakes, stray responses and pops are free. A flush
-       comes only under ``halt`` with the read port idle
+     - PDR, unbounded, at 4. k-induction, depth 2 (closes), at 32
+     - ``rd_outstanding`` and ``rsp_depth`` of 4 on port A, with the
+       descriptor reads ahead, and on port B, with the parameter load.
+       Both of 32 on port B. Jobs, tag room, port handshakes, stray
+       responses and pops are free. A flush comes only under ``halt``
+       with the read port idle
      - ``cmx_vec_rd_credit_sva`` (both ports)
-     - ``vec_read_credit.port_a``, ``vec_read_credit.port_b``
+     - ``vec_read_credit.port_a``, ``vec_read_credit.port_b``,
+       ``vec_read_credit_full``
    * - Unpack B issues a slice only with a credit, the lanes never push
        into a full output buffer, the writer sees no slice that was not
        issued, the credit count equals the slices held, and a flush
@@ -858,7 +860,14 @@ as ``cmx_vec_top`` wires it, and that wiring is checked by the SVA twin
 only. The proof covers a configuration in which ``rd_outstanding`` is at
 most ``rsp_depth``. Nothing checks that relation at elaboration, and a
 response FIFO smaller than the credits overflows. PDR did not close at the
-product sizes of 32 within a few minutes, so the proof runs with 4.
+product sizes of 32 within a few minutes, so the proof at 32 carries
+invariants: the generator's reads open are the mux's open count plus an
+answer in its output register, the request and skid registers lie inside
+that count, and the response FIFO's RAM words, pending read and output
+stage add up to its fill. Port A at 32 would also need the contents of the
+mux's index FIFO, and its induction did not close in the time a proof is
+given here, so port A is proved at 4 only. The routing of that FIFO is
+proved by ``rd_mux_order``.
 
 The output credit proof carries the invariants that the credits held are
 the slices in the lane track plus the buffer fill, that ``emit_allow`` is

@@ -14,9 +14,10 @@ FORMAL_TIMEOUT ?= 1200
 FORMAL_DIR     := dv/formal
 
 # Proofs are FILE or FILE.TASK for dv/formal/FILE.sby, the longest first
-FORMAL_PROOFS := vec_writer_region abort_bound writer_region drain_credit rd_mux_order \
-                 vec_out_credit vec_read_credit.port_a vec_read_credit.port_b counters \
-                 vec_writer_reach fifo_order.depth3 fifo_order.depth4 seq_retire
+FORMAL_PROOFS := abort_bound vec_writer_region drain_credit writer_region rd_mux_order \
+                 vec_writer_reach vec_out_credit counters vec_read_credit.port_a \
+                 vec_read_credit.port_b vec_read_credit_full fifo_order.depth3 fifo_order.depth4 \
+                 seq_retire
 
 # Known failures still run and are reported, but do not fail the target.
 # Each entry is a proof name, with its reason in the known-issues list.

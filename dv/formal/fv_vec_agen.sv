@@ -226,4 +226,58 @@ module fv_vec_agen
   assert property (@(posedge clk) !rst_n || !flushed_q ||
                    (u_dut.open_q == '0 && fifo_empty && !beat_valid));
 
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // The reads open of the generator are those the mux has counted and not
+  // yet answered, plus an answer in its output register. The mux counts a
+  // read from acceptance, so its request and skid registers are inside its
+  // count, and the response FIFO's RAM words, pending read and output stage
+  // add up to its fill.
+  localparam int unsigned OpenWidth = $clog2(RdOutstanding + 1);
+
+  count_t mux_open;
+
+  if (PortB) begin : g_open_b
+    assign mux_open = count_t'(u_rd_mux.open_count);
+  end else begin : g_open_a
+    always_comb begin
+      mux_open = '0;
+      for (int i = 0; i < RdOutstanding; i++) begin
+        automatic
+        int unsigned
+        slot = (int'(u_rd_mux.gen_route.u_idx_fifo.rd_ptr) + i) % RdOutstanding;
+        if (i < int'(u_rd_mux.gen_route.u_idx_fifo.fill) &&
+            u_rd_mux.gen_route.u_idx_fifo.mem[slot] == 1'b1) begin
+          mux_open += 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assert (u_rd_mux.gen_route.u_idx_fifo.fill == u_rd_mux.open_count);
+        assert (int'(u_rd_mux.gen_route.u_idx_fifo.wr_ptr) ==
+                (int'(u_rd_mux.gen_route.u_idx_fifo.rd_ptr) +
+                 int'(u_rd_mux.gen_route.u_idx_fifo.fill)) % RdOutstanding);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (u_dut.open_q <= RdOutstanding);
+      assert (u_rd_mux.open_count <= OpenWidth'(RdOutstanding));
+      assert (!u_rd_mux.skid_valid || u_rd_mux.out_valid);
+      assert (OpenWidth'(u_rd_mux.out_valid) + OpenWidth'(u_rd_mux.skid_valid) <=
+              u_rd_mux.open_count);
+      assert (reads_open == mux_open + count_t'(u_rd_mux.rsp_valid_q[AgenIdx]));
+      assert (count_t'(fifo_count) == beats_queued);
+      assert (int'(u_rsp_fifo.fill) == int'(u_rsp_fifo.ram_fill) + int'(u_rsp_fifo.read_pending) +
+              int'(u_rsp_fifo.stage_fill));
+      assert (u_rsp_fifo.fill <= RspDepth && u_rsp_fifo.ram_fill <= RspDepth);
+      assert (u_rsp_fifo.stage_fill + u_rsp_fifo.read_pending <= 2);
+    end
+  end
+
 endmodule

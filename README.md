@@ -302,7 +302,7 @@ the test that catches each row, the proof, or the reason for a waiver
 | Mutant waivers | Rows 8 and 24 (matrix engine) and 59 and 60 (vector unit) are waived as equivalent without a proof, with the reasons in `dv/mutants.tsv`. Rows 31, 45, 47, 56, 58, 63 and 64 are proved equivalent only under stated assumptions on the inputs of their module or on the arithmetic units it contains (`dv/mutants_eqy/README.rst`). Row 4 keeps its fault on a line whose signal name changed after the draw, and row 38 on a line that moved with the counts block of the vector writer. |
 | CI time | `.ci/run` of revision aced092 took 34 minutes with `CI_JOBS=4` (142 CPU minutes) on an eight-core machine that was routing layouts beside it, against an aim of half an hour. On a two-core machine that is about 70 minutes or more, inside the 120-minute limit only if the CPU minutes hold. It was not timed there. |
 | Vector unit coverage and formal | Coverage is not measured yet. `make coverage` gives the matrix engine's figures and says that the vector unit is not measured. `make formal` proves the Y region of the writer and both credit loops at small sizes, and has no vector unit proof of rows finished in order and once or of progress within a bound. |
-| Vector read credit sizes | The read credit proof runs with 4 credits and a response FIFO of 4 beats, as PDR did not close at the product sizes of 32 within a few minutes. Nothing checks at elaboration that `rsp_depth` is at least `rd_outstanding`, and a smaller response FIFO overflows. |
+| Vector read credit sizes | The read credit proof of port A, which shares its mux with the descriptor reads, runs with 4 credits and a response FIFO of 4 beats, and port B is proved at 4 and at the product sizes of 32. Nothing checks at elaboration that `rsp_depth` is at least `rd_outstanding`, and a smaller response FIFO overflows. |
 | Vector unit layout | Not laid out. Its synthesis is hierarchical, with the statistics and output lanes (about 30,000 cells each, 16 of each) mapped once as black boxes. The broadcast registers of `cmx_vec_out` (`scale_q`, `factor_q`, `offset_q`) drive up to 144 pins each and carry the worst path of the synthesis. |
 | Vector unit area | Every statistics lane and every output lane has its own exp2 unit, 32 in all, about 530,000 cells, since each lane takes one element a cycle. |
 | Vector unit numerics | For SOFTMAX inputs near the top of the FP32 range, rounding t = c x to 24 bits can move a weight by a large factor, so the error bound of `doc/vec_interface.rst` section 7.13 is met but says little there. |
