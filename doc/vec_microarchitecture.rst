@@ -833,7 +833,9 @@ induction step closes. The proofs are listed in the following table.
      - ``cmx_vec_out_credit_sva``
      - ``vec_out_credit``
 
-The make target of each proof is ``make build/formal/<target>.res``.
+The make target of each proof is ``make build/formal/<target>.res``. The
+lane count is fixed at 16 by ``cmx_vec_pkg``, so every harness has 16
+lanes.
 
 ``vec_writer_reach`` runs the writer harness in cover mode. It must reach,
 within 16 cycles of reset, a write of the third row with a partial strobe,
