@@ -970,10 +970,18 @@ in operation.
 ===============
 
 ``make formal`` runs the vector unit's proofs beside the matrix engine's,
-under the same rules. A proof passes only when its engine returns PASS,
-every harness starts from reset and lets reset return at any later cycle,
-and each harness states its assumptions on the environment as ``assume``
-statements. The control proofs instantiate ``cmx_vec_seq`` with
+under the same rules. A proof passes only when its engine returns PASS, a
+proof by k-induction passes only when its induction step closes, every
+harness starts from reset and lets reset return at any later cycle, and
+each harness states its assumptions on the environment as ``assume``
+statements. The lane count is fixed at 16 by ``cmx_vec_pkg``, so every
+harness has 16 lanes. The make target of each proof is
+``make build/formal/<target>.res``.
+
+7.1 Row loop, statistics FIFO and bounds
+----------------------------------------
+
+The control proofs instantiate ``cmx_vec_seq`` with
 ``cmx_csr`` in ``dv/formal/fv_vec_seq.sv``, with 8 ring entries. The row
 order and abort proofs run with 4 statistics slots and commands of 1 to 5
 rows, and the slot and row bound proofs with 2 slots and 1 to 3 rows, so
@@ -982,7 +990,7 @@ instantiates ``cmx_vec_rowmath`` with 4 slots in
 ``dv/formal/fv_vec_rowmath.sv``. Each proof can be run alone with the make
 target in the table. The proofs are listed in the following table.
 
-.. list-table:: Vector unit formal proofs
+.. list-table:: Vector unit formal proofs of the row loop and statistics FIFO
    :header-rows: 1
    :widths: 30 12 11 25 11 11
 
@@ -1110,3 +1118,107 @@ equal the rows entered and not yet pushed, the later stages are empty
 during SOFTMAX, and the fill levels of the FIFO's RAM and output stage
 agree. The statistics FIFO of the product has 64 entries on register-file
 macros, and the proof runs the same ``cmx_ram_fifo`` at 4 entries.
+
+7.2 Writer region and credit loops
+----------------------------------
+
+The writer and credit proofs drive the inputs of their units with the
+contracts of the sections above as assumptions. They are listed in the
+following table.
+
+.. list-table:: Vector unit formal proofs of the writer and credits
+   :header-rows: 1
+   :widths: 26 13 12 23 13 13
+
+   * - Property
+     - Module
+     - Proof kind and depth
+     - Assumptions
+     - SVA twin
+     - Make target
+   * - Every write presented lies in beat b of a row r of the command,
+       with r below R and b below ``y_row_beats``, at ``y_base + r
+       y_stride + b``, with strobes on exactly the row's bytes of that
+       beat. A command that has finished or was flushed leaves nothing in
+       the writer
+     - ``cmx_vec_writer``
+     - k-induction, depth 2 (closes)
+     - Validated commands of up to 3 rows of up to 40 elements in every
+       format pairing, with any 16-bit ``y_base`` and ``y_stride``. A
+       command starts after the last row of the previous one is done or
+       after a flush. Rows arrive in order, a read row as the slices of
+       its first 1 to all beats, a suppressed or unread row as one marker.
+       Error bits, write ready, ``halt`` and ``flush`` are free
+     - ``cmx_vec_writer_sva``, and the command start assertion of
+       ``cmx_vec_writer``
+     - ``vec_writer_region``
+   * - Reads open plus responses queued never pass the credits, no
+       response meets a full response FIFO, the credit count equals the
+       reads open plus responses queued, and a flush finds no read open
+       and leaves every credit returned
+     - ``cmx_vec_agen`` with ``cmx_rd_mux`` and the response FIFO
+     - PDR, unbounded, at 4. k-induction, depth 2 (closes), at 32
+     - ``rd_outstanding`` and ``rsp_depth`` of 4 on port A, with the
+       descriptor reads ahead, and on port B, with the parameter load.
+       Both of 32 on port B. Jobs, tag room, port handshakes, stray
+       responses and pops are free. A flush comes only under ``halt``
+       with the read port idle
+     - ``cmx_vec_rd_credit_sva`` (both ports)
+     - ``vec_read_credit.port_a``, ``vec_read_credit.port_b``,
+       ``vec_read_credit_full``
+   * - Unpack B issues a slice only with a credit, the lanes never push
+       into a full output buffer, the writer sees no slice that was not
+       issued, the credit count equals the slices held, and a flush
+       returns every credit
+     - ``cmx_vec_unpack`` (instance B) with ``cmx_vec_out``
+     - k-induction, depth 3 (closes)
+     - Product configuration (``out_depth`` 32, 28 lane cycles). Tags,
+       beats, statistics, write ready, the command and ``flush`` are free
+       in every cycle
+     - ``cmx_vec_out_credit_sva``
+     - ``vec_out_credit``
+
+``vec_writer_reach`` runs the writer harness in cover mode. It must reach,
+within 16 cycles of reset, a write of the third row with a partial strobe,
+a write of a second command, a write of a command started after an abort
+flush, a suppressed row that ends on a write, and a held final beat, so
+the assumptions of the writer proof leave those cases open.
+
+The writer proof leaves slice values free, so the encoders, the beat data
+and the saturation and NaN counts are outside the cone of its properties,
+and the script removes them before the proof. The harness lists the
+candidate rows and beats of a write and compares each with the write.
+Bounded runs of the property alone stalled after a dozen cycles, short of
+one full command, so the proof carries helper invariants: the slices in
+flight, from the writer's position through the pack FIFO, the encoder
+stages and the offered slice to the next slice of the stream, follow each
+other in row and slice order. The row address is the base of the writer's
+row, the write queue holds only writes inside the region, the row ends in
+the queue make up the difference between the writer's row count and the
+rows done, and the registered command fields match the command outside
+its start cycle.
+
+The read credit proof takes the credit return from the response FIFO pop,
+as ``cmx_vec_top`` wires it, and that wiring is checked by the SVA twin
+only. The proof covers a configuration in which ``rd_outstanding`` is at
+most ``rsp_depth``. Nothing checks that relation at elaboration, and a
+response FIFO smaller than the credits overflows. PDR did not close at the
+product sizes of 32 within a few minutes, so the proof at 32 carries
+invariants: the generator's reads open are the mux's open count plus an
+answer in its output register, the request and skid registers lie inside
+that count, and the response FIFO's RAM words, pending read and output
+stage add up to its fill. Port A at 32 would also need the contents of the
+mux's index FIFO, and its induction did not close in the time a proof is
+given here, so port A is proved at 4 only. The routing of that FIFO is
+proved by ``rd_mux_order``.
+
+The output credit proof carries the invariants that the credits held are
+the slices in the lane track plus the buffer fill, that ``emit_allow`` is
+high only below the depth, and that the buffer's RAM words, pending read
+and output stage add up to its fill.
+
+Each property is also a concurrent assertion in a checker under
+``dv/bind``, compiled into every simulation build of the vector unit. The
+writer checker computes the row and beat of each write by division, and
+the credit checkers count reads, responses and slices at the ports of the
+units and compare the design's own credit counts with them.

@@ -14,10 +14,11 @@ FORMAL_TIMEOUT ?= 1200
 FORMAL_DIR     := dv/formal
 
 # Proofs are FILE or FILE.TASK for dv/formal/FILE.sby, the longest first
-FORMAL_PROOFS := abort_bound writer_region drain_credit rd_mux_order counters \
-                 fifo_order.depth3 fifo_order.depth4 seq_retire
-FORMAL_PROOFS += vec_abort_bound vec_row_bound.row vec_row_bound.command vec_seq_rows \
-                 vec_stats_slots vec_stats_fifo
+FORMAL_PROOFS := vec_abort_bound abort_bound vec_seq_rows vec_row_bound.row vec_writer_region \
+                 drain_credit writer_region rd_mux_order vec_row_bound.command vec_writer_reach \
+                 vec_out_credit counters vec_read_credit.port_a vec_read_credit.port_b \
+                 vec_read_credit_full vec_stats_slots fifo_order.depth3 fifo_order.depth4 \
+                 seq_retire vec_stats_fifo
 
 # Known failures still run and are reported, but do not fail the target.
 # Each entry is a proof name, with its reason in the known-issues list.
