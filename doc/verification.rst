@@ -64,10 +64,16 @@ lower bounds.
 Every ``make test`` run writes its own Verilator coverage file, and
 ``make coverage`` merges them (``scripts/coverage_report.py``). Line and
 branch figures count Verilator's line and branch points in ``rtl/``, with
-the exclusions and their reasons in ``dv/coverage_waivers.txt``. The
-functional cover points of the matrix engine's test plan sit in
-``dv/tb/tb_coverage.sv``. The report names every unhit point and fails on an
-unhit bin or on lines or branches below 90%.
+the exclusions and their reasons in ``dv/coverage_waivers.txt``. The files
+are grouped by block: the vector unit holds every ``cmx_vec_*`` and
+``cmx_fp_*`` file, and the matrix engine every other file, the shared
+modules included, with the hits of both blocks. Section 6.2 of
+``doc/vec_microarchitecture.rst`` lists the runs that feed each group. The
+functional cover points of the two test plans sit in
+``dv/tb/tb_coverage.sv`` and ``dv/tb/tb_vec_coverage.sv`` (section 6.1 of
+that document). The report names every unhit point and fails on an unhit
+bin, on a plan without bins, or on lines or branches of either block below
+90%.
 
 4 Formal proofs
 ===============
@@ -85,6 +91,18 @@ the PEs have taken a flush. They are listed in section 11 of
 ``doc/microarchitecture.rst``. Each property is also a concurrent
 assertion, in ``dv/bind`` or, for the flush gap, at the end of
 ``cmx_feed``, which every simulation build compiles.
+
+The vector unit's proofs show that the row loop takes every row of a
+command once and in order and retires the command once, that a statistics
+slot and a statistics FIFO entry are taken and freed once per row, that
+``ABORT_DONE`` follows an abort within 110 cycles, that a row and a command
+complete within a bound when the ports do not stall (bounded at 80 cycles),
+that every write lies in a row of the command's Y region with strobes on
+exactly that row's bytes, and that the read credits and the output buffer
+credits never overrun or leak. Section 7 of ``doc/vec_microarchitecture.rst``
+lists them with their sizes and assumptions, and their concurrent twins
+(``dv/bind/cmx_vec_*_sva.sv``) are bound into every vector simulation
+build.
 
 5 Mutants
 =========
@@ -115,4 +133,15 @@ Through the seeded result targets of ``dv/tests.mk``
 random and backpressure tests of both blocks at DIM 8 (seeds from 1001,
 read latencies of 1, 4 and 20 cycles) found no failure on revision c8e757c.
 The random vector tests of ``make test`` run on three seeds each
-(``vec_rand``, ``vec_rand_stall``).
+(``vec_rand``, ``vec_rand_stall``). A sweep of 1,493 further seeded runs of
+eight vector tests (seeds from 2001, read latencies of 1, 4 and 20 cycles
+where the test takes them) found no failure on revision b34e31a, whose RTL
+is that of release 1.1 and whose testbench lacks only the concurrent twins
+of the vector proofs and the test ``gls_vec``. It ran ``vec_rand`` and ``vec_rand_stall`` 281
+times each, ``vec_abort_traffic``, ``vec_reset``, ``vec_backpressure``,
+``vec_read_errors`` and ``vec_abort_points`` 180 times each, and
+``vec_short_rows_stall`` 31 times. ``vec_rand_stall``,
+``vec_short_rows_stall`` and ``vec_abort_traffic`` choose their own read
+latency, and ``vec_reset`` uses the given one in its first two phases only.
+The NumPy checker took 48,688 commands, with a largest error of 0.67 of its
+margin, and the slowest ``ABORT_DONE`` came 41 cycles after its abort.
