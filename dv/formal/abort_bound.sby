@@ -16,3 +16,4 @@ opt_clean
 [files]
 rtl ../../rtl
 fv_cmx_seq.sv
+fv_abort_env.svh
