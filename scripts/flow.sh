@@ -18,7 +18,7 @@ vec_units=(cmx_vec_stats_lane cmx_vec_out_lane)
 layout_units=(cmx_csr cmx_seq cmx_desc_check cmx_rd_mux cmx_agen_a cmx_agen_b cmx_stage_a cmx_stage_b
   cmx_feed cmx_pe cmx_pe_array cmx_post cmx_post_lane cmx_writer)
 vec_layout_units=(cmx_vec_stats cmx_vec_out cmx_vec_seq cmx_vec_desc_check cmx_vec_agen cmx_vec_unpack
-  cmx_vec_rowmath cmx_vec_params cmx_vec_writer cmx_ram_fifo)
+  cmx_vec_rowmath cmx_vec_params cmx_vec_writer cmx_vec_rsp_fifo)
 layout_dim=8
 
 fail() {

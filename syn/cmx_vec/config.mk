@@ -8,16 +8,21 @@ CMX_FILE_LIST := rtl/cmx_vec.f
 # Design
 # ----------------------------------------------------------------------------
 # The vector unit has one size. A unit run takes the parameters that
-# cmx_vec_top gives the unit: read port B's address generator with the
-# parameter load, and the response FIFO of a read port. The other units and
-# the lanes take their defaults, which are the values of cmx_vec_top.
+# cmx_vec_top gives the unit: read port B's address generator takes the
+# parameter load. The response FIFO of a read port is laid out through
+# cmx_vec_rsp_fifo, because the flow ignores a type parameter given here.
+# The other units and the lanes take their defaults, which are the values
+# of cmx_vec_top.
 CMX_NICKNAME = $(if $(filter cmx_vec_top,$(CMX_TOP)),cmx_vec_hier,$(CMX_TOP))
 
 cmx_vec_params_cmx_vec_agen = ParamLoad 1
-cmx_vec_params_cmx_ram_fifo = data_t cmx_pkg::cmx_rd_rsp_t Depth 32
 cmx_unit_params             = $(cmx_vec_params_$(1))
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+ifeq ($(CMX_TOP),cmx_vec_rsp_fifo)
+export VERILOG_FILES += $(CMX_ROOT)/syn/cmx_vec/cmx_vec_rsp_fifo.sv
+endif
 
 # ----------------------------------------------------------------------------
 # Synthesis
