@@ -140,15 +140,15 @@ minutes). The commits after it change documents only.
 | DIM 8 netlist in `gls_gemm` / vector netlists in `gls_vec` | pass | pass, 3 commands in 409 cycles / 5 commands in 680 cycles, as in the RTL | `make gls` | b43ee31 |
 | DIM 8 and vector netlists from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` | b43ee31 |
 | Matrix engine unit layouts at DIM 8, WC and BC | routed, no DRC violation, no negative setup or hold slack | all 16 units and blocks pass | `make pnr` | per unit, `syn/README.rst` section 6.2 |
-| Vector unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | the two lane blocks, `cmx_vec_seq`, `cmx_vec_desc_check`, `cmx_vec_agen` and `cmx_vec_unpack` pass; `cmx_vec_out` and `cmx_vec_params` fail hold repair in a first attempt; four units unfinished (Known issues) | `make pnr` | b43ee31, `syn/README.rst` section 6.6 |
+| Vector unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack | the two lane blocks, `cmx_vec_seq`, `cmx_vec_desc_check`, `cmx_vec_agen` and `cmx_vec_unpack` pass; `cmx_vec_out`, `cmx_vec_params` and `cmx_vec_rsp_fifo` fail hold in a first attempt; three units unfinished (Known issues) | `make pnr` | b43ee31, `syn/README.rst` section 6.6 |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
 | Layout of DIM 32 and of `cmx_top` | Not laid out: `cmx_top` is about 330,000 cells at DIM 8, so layout runs unit by unit, and the reset synchronizer and top-level glue of both blocks are in no unit run. |
-| Vector unit layouts | First attempts: `cmx_vec_out` stopped in hold repair after CTS at -475.6 ps (parent flops against the lane block insertion delay) and `cmx_vec_params` at -69.6 ps (RAM macro pins fed straight from the unit inputs), so release 1.1 is not yet made (`syn/README.rst` section 6.6). |
-| Vector unit layouts not finished | The first runs of `cmx_vec_stats` (16 lane blocks placed), `cmx_vec_writer`, `cmx_vec_rowmath` and `cmx_vec_rsp_fifo` had not finished when this revision was written. |
+| Vector unit layouts | First attempts: `cmx_vec_out` stopped in hold repair after CTS at -475.6 ps (parent flops against the lane block insertion delay) `cmx_vec_params` at -69.6 ps (RAM macro pins fed straight from the unit inputs), and `cmx_vec_rsp_fifo` was routed with 0 DRC but -0.8 ps of hold at BC, so release 1.1 is not yet made (`syn/README.rst` section 6.6). |
+| Vector unit layouts not finished | The first runs of `cmx_vec_stats` (16 lane blocks placed), `cmx_vec_writer` and `cmx_vec_rowmath` had not finished when this revision was written. |
 | Router memory | The detailed router of `cmx_post` peaked at 16.3 GB, so its layout needs a host with more than 16 GB free (`syn/README.rst` section 6.5). |
 | Layout run folders | The runs of revisions 93ab6b4 and 3dbfc3c were not kept, so their rows come from the printed report and the area of `cmx_pe_array` is missing. |
 | Gate-level flip-flop models | `make gls` runs behavioural ASAP7 flip-flop models (`dv/gls/asap7_seq.v`), because Verilator 5.052 can pass a value through two vendor UDP flops on one clock edge; `make xcheck` runs the vendor models. |
