@@ -263,15 +263,17 @@ C region may overlap the ring.
 2.3 AXI4-Lite slave
 -------------------
 
-The slave follows AXI4-Lite with these properties. A write is taken when
-AW and W are both valid: ``aw_ready`` and ``w_ready`` rise together for one
+The slave follows AXI4-Lite with these properties. A write is taken when AW
+and W are both valid: ``aw_ready`` and ``w_ready`` rise together for one
 cycle, in the cycle after both valids are first seen, and the B response
-follows one or more cycles later. A read is taken on the AR handshake and R
-follows one or more cycles later. The slave holds at most one write and one
-read in progress, and takes no new request on a channel until its response
-has been accepted. ``w_strb``, ``aw_prot`` and ``ar_prot`` are ignored, and
-every write writes the whole word. Address bits ``[1:0]`` are ignored, so
-an unaligned address accesses the word that contains it.
+follows one or more cycles later. A read is taken when ``ar_ready`` rises
+for one cycle, in the cycle after ``ar_valid`` is seen while no read
+response is pending, and R follows one or more cycles later. The slave holds
+at most one write and one read in progress, and takes no new request on a
+channel until its response has been accepted. ``w_strb``, ``aw_prot`` and
+``ar_prot`` are ignored, and every write writes the whole word. Address bits
+``[1:0]`` are ignored, so an unaligned address accesses the word that
+contains it.
 
 The responses are listed in the following table.
 
@@ -848,8 +850,8 @@ results of the output format are produced at their own precision. A result
 that rounds to zero keeps the sign of x, and an exact zero is +0. The largest
 finite values are 448 for E4M3, ``0x7F7F`` for BF16 and ``0x7F7FFFFF`` for
 FP32. The quiet NaNs are 0x7F, 0x7FC0 and 0x7FC00000. Overflow of the
-integer steps is found from guard bits, following Gustafsson, *Cosine
-Modulated Filter Banks*, section 3.2.3: all bits above the target width must
+integer steps is found from guard bits, following Nord, *Cosine Modulated
+Filter Banks*, section 3.2.3: all bits above the target width must
 equal the sign bit.
 
 A saturation is counted for each element of the command's valid rows and
@@ -1026,8 +1028,8 @@ read or validation is in progress.
 slot and whose bit 6 is a wrap bit. The ring holds
 ``(RING_TAIL - RING_HEAD) mod 128`` commands, at most 64. ``RING_HEAD`` is
 the slot of the oldest command not yet retired. The writes that software can
-make are listed in the following table, with their effect. A write that is
-ignored sets ``DOORBELL_ERROR``.
+make are listed in the following table, with their effect. A write of this
+table that is ignored sets ``DOORBELL_ERROR``, and no other write sets it.
 
 .. list-table:: Doorbell and ring writes
    :header-rows: 1
@@ -1195,10 +1197,12 @@ past N, CONV padding) has no beat.
        ``cols = min(DIM, N - n0)``, read once for the first tile of each n
        column and used by every tile of it
 
+On each port the reads of a tile follow every read of the tile before it in
+the loop order of section 5.3. The order of the reads within a tile is free.
 An operand error poisons only the tile whose read returned it. A beat that
-returns an error on every read, as a failed SRAM row does, poisons every tile that
-reads it. An A beat is read once per n tile, and at DIM below 32 one B beat
-holds several n tiles, so such a beat poisons several tiles.
+returns an error on every read, as a failed SRAM row does, poisons every
+tile that reads it. An A beat is read once per n tile, and at DIM below 32
+one B beat holds several n tiles, so such a beat poisons several tiles.
 
 10.2 Abort
 ----------
@@ -1208,14 +1212,15 @@ whatever the state. From that cycle ``ENABLE`` is clear, whatever bit 0 of
 the write says, ``STATUS.ABORTING`` is set and no command is accepted. The
 engine presents no new read or write request from that cycle, except reads
 that it had already queued for a port before the abort (at most two per
-port), which are still presented. A request already presented stays
-presented until it is accepted. Responses are taken and discarded. When no
-request is presented, no read is open on either port and validation is
-empty, all per-command state returns to its reset state, the running
-command (if one was accepted) retires as ``ABORTED``, and ``ABORT_DONE`` is
-set. A is the first cycle in which ``INT_STATUS`` shows ``ABORT_DONE``, and
-it is the retire cycle S of the aborted command, if there is one. Section 11 gives the outcome of an
-abort taken while a command completes.
+port, a presented one included), which are still presented. A request
+already presented stays presented until it is accepted. Responses are taken
+and discarded. When no request is presented, no read is open on either port
+and validation is empty, all per-command state returns to its reset state,
+the running command (if one was accepted) retires as ``ABORTED``, and
+``ABORT_DONE`` is set. A is the first cycle in which ``INT_STATUS`` shows
+``ABORT_DONE``, and it is the retire cycle S of the aborted command, if
+there is one. Section 11 gives the outcome of an abort taken while a command
+completes.
 
 The aborted command writes its entry and is counted in ``CNT_COMMANDS`` and
 ``CNT_ERRORS`` like any other retirement, and it sets ``CMD_ERROR``. If its
@@ -1261,7 +1266,14 @@ which ``INT_STATUS`` first shows ``ABORT_DONE``.
        complete
    * - Abort after that cycle and before cycle S
      - The command keeps its own status. The prefetched descriptor is not
-       accepted and the abort writes no status.
+       accepted and the abort writes no status. Where the command's last
+       tiles are suppressed (section 10.1), it retires either as ``ABORTED``
+       or with its own code.
+   * - Abort of a command that writes nothing (it fails validation, has a
+       descriptor read error or has every tile suppressed)
+     - Taken in or before the cycle of its descriptor response, the command
+       retires as ``ABORTED``. Taken after that cycle and before cycle S, it
+       retires either as ``ABORTED`` or with its own code.
    * - Abort in cycle S or later
      - The prefetched descriptor was accepted in cycle S - 1 and retires as
        ``ABORTED``

@@ -250,7 +250,7 @@ the arithmetic bit for bit.
    * - SOFTMAX
      - ``y_j = 2^(t_j - K) / S`` with ``t_j = c x_j``, ``K`` the ceiling of
        the row maximum of t and ``S`` the sum of ``2^(t_i - K)`` over the
-       kept elements. Masked elements write zero.
+       kept elements. Masked elements write +0.
    * - LAYERNORM
      - ``y_j = (x_j - mean) r gamma_j + beta_j`` with
        ``r = 1 / sqrt(var + eps)``
@@ -283,7 +283,7 @@ Each row writes its ``y_row_beats`` beats ``y_base + r y_stride + b`` in
 increasing b, and the rows are written in order. A beat holds
 ``32 / out_bytes`` elements. The strobe of a beat enables the bytes of the
 elements below L, so the last beat of a row has its bytes past element
-``L - 1`` disabled. Masked elements below L are written as zero, including
+``L - 1`` disabled. Masked elements below L are written as +0, including
 the beats that the row did not read. A suppressed row (section 10.1) writes
 nothing, and an output beat dropped for a read error is not written.
 
@@ -603,7 +603,7 @@ computes, for each kept element of class finite,
 ``y = round(exp2(round(t - K)) invS)`` with t recomputed as in the
 statistics pass. A row in which no element took a term (every element
 masked, of weight zero or zeroed by the policy) has ``S = 0``: every
-element is written as zero and the row is counted as empty (section 8.1).
+element is written as +0 and the row is counted as empty (section 8.1).
 
 7.10 LAYERNORM
 --------------
@@ -648,13 +648,13 @@ the class of an infinite x, so a negative c swaps the two infinities.
      - Zero policy
    * - NaN x
      - Every kept element of the row is written as the quiet NaN. Counted.
-     - SOFTMAX: weight zero, written as zero. Norms: x is taken as +0.
+     - SOFTMAX: weight zero, written as +0. Norms: x is taken as +0.
        Counted, sets ``NAN_ZEROED``.
    * - SOFTMAX with ``t = +inf``, or an infinite x in a norm
      - As NaN x
      - As NaN x
    * - SOFTMAX with ``t = -inf``
-     - Weight zero, written as zero. Not counted.
+     - Weight zero, written as +0. Not counted.
      - Same
    * - Subnormal x
      - Flushed to zero for FP32 and BF16, kept for E4M3. Counted.
@@ -664,7 +664,7 @@ The NaN count of a command counts the kept elements of the two NaN classes
 in the statistics pass. The subnormal count counts the kept subnormal
 elements in the statistics pass. Beats read with an error are neither
 classified nor counted. A NaN row writes the quiet NaN at every kept
-element (masked elements stay zero), whatever the other elements are.
+element (masked elements stay +0), whatever the other elements are.
 ``NAN_OUT`` is set when a written element is a NaN.
 
 7.13 Error bounds
@@ -798,7 +798,8 @@ then with the next command.
        suppressed.
    * - Parameter load
      - Every row of the command is suppressed. The statistics pass runs and
-       counts as usual, and the output pass reads and writes nothing.
+       counts as usual, and the output pass reads and writes nothing. The
+       rest of the load is still read.
 
 A suppressed row counts once in the suppressed rows of the status entry,
 and a command with any suppressed row retires as ``READ_ERROR``.
@@ -827,13 +828,14 @@ parameter buffer and every response FIFO are emptied.
 11 Outcomes of coincident requests
 ==================================
 
-Section 11 of the matrix engine specification applies, with "last write" read
-as "last write of the last row, accepted or dropped". A dropped write has
-no cycle at the ports. It is made no earlier than the cycle after the
-acceptance of the write before it, so where the last row ends in dropped
-writes, an abort taken after the acceptance of its last accepted write can
-retire the command either as ``ABORTED`` or with its own code. The further
-cases of the vector unit are listed in the following table.
+Section 11 of the matrix engine specification applies, with "last write"
+read as "last write of the last row, accepted or dropped". A dropped write
+has no cycle at the ports. It is made no earlier than the cycle after the
+acceptance of the write before it. Where the last row ends in dropped
+writes, or is suppressed and writes nothing, an abort taken after the
+acceptance of the command's last accepted write can retire the command
+either as ``ABORTED`` or with its own code. The further cases of the vector
+unit are listed in the following table.
 
 .. list-table:: Coincident requests of the vector unit
    :header-rows: 1

@@ -273,8 +273,8 @@ module cmx_post_lane
   // ==========================================================================
   // Stage 7: INT8 saturation and float normalization
   // ==========================================================================
-  // Guard-bit overflow test after Gustafsson, "Cosine Modulated Filter
-  // Banks", section 3.2.3: every bit above bit 7 must equal the sign bit.
+  // Guard-bit overflow test after Nord, "Cosine Modulated Filter Banks",
+  // section 3.2.3: every bit above bit 7 must equal the sign bit.
   logic       int_in_range;
   logic [7:0] int_value;
 
