@@ -234,11 +234,8 @@ fault was found.
 For the constraints the review checked that every input except ``clk`` and
 every output has a minimum and a maximum delay, and that every unit laid out
 has a register. A design without one stops ``read_sdc`` with an error,
-because the reference pin is then empty. The setup budgets compose. A path
-from unit X into unit Y has a slack of at least ``sX + sY - 1,500 ps``,
-where sX and sY are the worst slacks of the two unit runs, and this is at
-least 486 ps between any two units whose layouts completed, before skew and
-wire. The hold budgets do not compose, as finding 16 shows.
+because the reference pin is then empty. Neither the hold budgets (finding
+16) nor the setup budgets (finding 18) composed.
 
 For the netlist models each of the five modules was compared with its
 vendor cell in Icarus over 200,000 random steps of clock, data, set and
@@ -278,9 +275,9 @@ The faults found are listed in the following table.
      - Fixed. Every output now holds its value for 50 ps after the clock
        at the reference register, every input assumes exactly 50 ps, and
        a hold uncertainty of 25 ps covers the skew between units
-       (Coot-MXE Synthesis and Layout, section 3.1). The joined hold slack
+       (Coot-MXE Synthesis and Layout, section 3.2). The joined hold slack
        is then at least the sum of the two unit slacks.
-     - The two-unit check of Coot-MXE Synthesis and Layout, section 3.1,
+     - The two-unit check of Coot-MXE Synthesis and Layout, section 3.2,
        on revision 9ba6861. Joined after hold repair, the two flops had
        +35.1 ps with the receiving clock 23 ps late. The unit layouts of
        section 6.2 of that document meet the budget at every port.
@@ -295,6 +292,22 @@ The faults found are listed in the following table.
      - Fixed. ``make gls`` ran with the models on the netlist of revision
        ebf46d9 and passed, and both documents give that run.
      - ``make gls``
+   * - 18
+     - Every unit port had a maximum input and output delay of 500 ps, so
+       a driving unit proved its output by 2,000 ps and a receiving unit
+       assumed its input at 500 ps. A flop-to-flop path between two units
+       could take 4,000 ps against the 2,500 ps period, and 1,500 ps more
+       through a third unit, while every unit run passed. ``col_valid`` of
+       ``cmx_stage_a`` passes ``cmx_feed`` as ``b_row_ready`` into the row
+       FIFO of ``cmx_stage_b`` in this way.
+     - medium
+     - Fixed. Each net between units has one boundary time, which is the
+       output limit of its driver and the input delay of its receivers, and
+       a handshake chain through units has 300 ps for each unit it passes
+       (Coot-MXE Synthesis and Layout, section 3.1). A combinational path
+       left out of the chains fails the run of its unit.
+     - The unit layouts of ``make pnr`` under these budgets (Coot-MXE
+       Synthesis and Layout, sections 6.2 and 6.6)
 
 
 5 Findings of the vector unit plan review
