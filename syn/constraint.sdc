@@ -24,7 +24,9 @@ set io_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 # Setup budget
 # ----------------------------------------------------------------------------
 # The two block tops sit beside the scratchpad and the tile interconnect,
-# which own up to 20% of the period on each side.
+# which own up to 20% of the period on each side. A hardened block takes
+# the same share, because its parent times every path through its pins
+# with the abstract of the block, and its only neighbours are in the parent.
 #
 # Every other design is a unit. Each net between two units has one boundary
 # time, which is both the latest arrival that the driving unit must meet at
@@ -36,6 +38,7 @@ set io_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 # A port that is not listed has the half period, and a unit input fed by a
 # block input is never given less than the 20% of the block.
 set block_tops       {cmx_top cmx_vec_top}
+set hardened_blocks  {cmx_pe cmx_post_lane cmx_vec_stats_lane cmx_vec_out_lane}
 set block_io_time    [expr {$clk_period * 0.20}]
 set unit_default     [expr {$clk_period * 0.50}]
 set chain_start      500
@@ -70,10 +73,15 @@ set port_hops [dict create \
   cmx_vec_out        {cmd 0 emit_allow 0 slice 0 slice_valid 1 stats_pop 2} \
   cmx_vec_writer     {cmd 0 wr_req_ready 0 halt 1 idle 2 row_done_valid 2 wr_req_valid 2}]
 
+proc fixed_share {design} {
+  global block_tops hardened_blocks
+  return [expr {$design in $block_tops || $design in $hardened_blocks}]
+}
+
 # Bus bits take the time of their bus
 proc port_time {design port} {
-  global block_tops block_io_time unit_default chain_start chain_step port_hops
-  if {$design in $block_tops} {
+  global block_io_time unit_default chain_start chain_step port_hops
+  if {[fixed_share $design]} {
     return $block_io_time
   }
   regsub {\[[0-9]+\]$} [get_name $port] {} name
@@ -91,7 +99,7 @@ foreach port $data_inputs {
 }
 foreach port [all_outputs] {
   set time [port_time $design $port]
-  if {$design in $block_tops} {
+  if {[fixed_share $design]} {
     set time [expr {$clk_period - $block_io_time}]
   }
   dict lappend output_groups $time $port
