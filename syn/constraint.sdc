@@ -36,7 +36,11 @@ set io_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 # a path drives has the hop of its input plus one. Hop h is at
 # chain_start + h * chain_step, so a unit passing a hop on gets chain_step.
 # A port that is not listed has the half period, and a unit input fed by a
-# block input is never given less than the 20% of the block.
+# block input is never given less than the 20% of the block. A net that no
+# receiver passes on is left unlisted where the half period is later than
+# its hop, to give the unit that drives it more time. The credit return of
+# the vector address generators is one hop past the half period, as the
+# credit gates of cmx_vec_top sit before it.
 set block_tops       {cmx_top cmx_vec_top}
 set hardened_blocks  {cmx_pe cmx_post_lane cmx_vec_stats_lane cmx_vec_out_lane}
 set block_io_time    [expr {$clk_period * 0.20}]
@@ -47,31 +51,29 @@ set chain_step       300
 set port_hops [dict create \
   cmx_csr            {abort 0 seq_aborting 1 seq_idle 1} \
   cmx_seq            {abort 0 cmd 0 flush 0 tok_o_valid 0 halt 1 desc_req_valid 1 seq_aborting 1
-                      seq_idle 1 tok_a_ready 1 tok_o_ready 1 wr_idle 2 desc_req_ready 3} \
+                      seq_idle 1 tok_o_ready 1 wr_idle 2 desc_req_ready 3} \
   cmx_rd_mux         {req_valid 2 req_ready 3} \
-  cmx_agen_a         {cmd 0 flush 0 halt 1 tok_ready 1 req_valid 2 req_ready 3 ent_valid 4} \
+  cmx_agen_a         {cmd 0 flush 0 halt 1 req_valid 2 req_ready 3 ent_valid 4} \
   cmx_agen_b         {cmd 0 flush 0 halt 1 credit_ret 2 req_valid 2 req_ready 3 ent_valid 4} \
   cmx_stage_a        {cmd 0 flush 0 col_last 0 col_valid 0 col_ready 1 ent_valid 4} \
   cmx_stage_b        {cmd 0 flush 0 row_valid 0 row_ready 1 credit_ret 2 ent_valid 4} \
   cmx_feed           {cmd 0 flush 0 a_col_last 0 a_col_valid 0 b_row_valid 0 a_col_ready 1
                       b_row_ready 1} \
   cmx_pe_array       {flush 0 dr_last 0 dr_valid 0 dr_ready 1} \
-  cmx_post           {cmd 0 flush 0 tok_valid 0 dr_last 0 dr_valid 0 dr_ready 1 tok_ready 1
-                      out_ready 2} \
-  cmx_writer         {cmd 0 flush 0 halt 1 idle 2 in_ready 2 wr_req_valid 2} \
+  cmx_post           {cmd 0 flush 0 tok_valid 0 dr_last 0 dr_valid 0 dr_ready 1 tok_ready 1} \
+  cmx_writer         {cmd 0 flush 0 halt 1 idle 2 wr_req_valid 2} \
   cmx_vec_seq        {abort 0 cmd 0 pload_valid 0 row_a_valid 0 row_b_valid 0 halt 1
-                      desc_req_valid 1 seq_aborting 1 seq_idle 1 row_done_valid 2 stats_pop 2
-                      wr_idle 2 desc_req_ready 3 pload_ready 4 row_a_ready 4 row_b_ready 4} \
-  cmx_vec_agen       {cmd 0 pload_valid 0 row_valid 0 tag_ready 0 halt 1 credit_return 2
+                      desc_req_valid 1 seq_aborting 1 seq_idle 1 stats_pop 2 wr_idle 2
+                      desc_req_ready 3 pload_ready 4 row_a_ready 4 row_b_ready 4} \
+  cmx_vec_agen       {cmd 0 pload_valid 0 row_valid 0 tag_ready 0 halt 1 credit_return 3
                       req_valid 2 req_ready 3 pload_ready 4 row_ready 4 tag_valid 4} \
-  cmx_vec_rsp_fifo   {pop_valid 0 pop_ready 1} \
-  cmx_vec_unpack     {beat_valid 0 cmd 0 emit_allow 0 slice 0 tag 0 tag_valid 0 beat_ready 1
-                      slice_valid 1 tag_ready 1} \
+  cmx_vec_rsp_fifo   {pop_valid 0} \
+  cmx_vec_unpack     {beat_valid 0 cmd 0 emit_allow 0 slice 0 tag 0 tag_valid 0 slice_valid 1} \
   cmx_vec_stats      {cmd 0} \
   cmx_vec_rowmath    {cmd 0 stats_pop 2} \
   cmx_vec_params     {cmd 0} \
   cmx_vec_out        {cmd 0 emit_allow 0 slice 0 slice_valid 1 stats_pop 2} \
-  cmx_vec_writer     {cmd 0 wr_req_ready 0 halt 1 idle 2 row_done_valid 2 wr_req_valid 2}]
+  cmx_vec_writer     {cmd 0 wr_req_ready 0 halt 1 idle 2 wr_req_valid 2}]
 
 proc fixed_share {design} {
   global block_tops hardened_blocks
