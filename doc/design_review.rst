@@ -307,7 +307,12 @@ The faults found are listed in the following table.
        (Coot-MXE Synthesis and Layout, section 3.1). A combinational path
        left out of the chains fails the run of its unit.
      - The unit layouts of ``make pnr`` under these budgets (Coot-MXE
-       Synthesis and Layout, sections 6.2 and 6.6)
+       Synthesis and Layout, sections 6.2 and 6.6). A second trace of the
+       combinational paths, with Yosys on the RTL of every unit and with
+       OpenSTA on ten synthesized unit netlists, found the same port pairs
+       as the table. A check of the port connections of both tops finds
+       no net whose receivers assume an earlier time than its driver
+       meets.
 
 
 5 Findings of the vector unit plan review
