@@ -305,9 +305,11 @@ The faults found are listed in the following table.
        output limit of its driver and the input delay of its receivers, and
        a handshake chain through units has 300 ps for each unit it passes
        (Coot-MXE Synthesis and Layout, section 3.1). A combinational path
-       left out of the chains fails the run of its unit.
+       between two ports that are both left out of the chains fails the
+       run of its unit.
      - The unit layouts of ``make pnr`` under these budgets (Coot-MXE
-       Synthesis and Layout, sections 6.2 and 6.6). A second trace of the
+       Synthesis and Layout, sections 6.2 and 6.6, which also list the
+       units not yet laid out again). A second trace of the
        combinational paths, with Yosys on the RTL of every unit and with
        OpenSTA on ten synthesized unit netlists, found the same port pairs
        as the table. A check of the port connections of both tops finds
