@@ -272,15 +272,13 @@ The faults found are listed in the following table.
        later. ``cmx_feed`` drives the flag registers of PE(0, 0) in this
        way, through one gate.
      - medium
-     - Fixed. Every output now holds its value for 50 ps after the clock
-       at the reference register, every input assumes exactly 50 ps, and
-       a hold uncertainty of 25 ps covers the skew between units
-       (Coot-MXE Synthesis and Layout, section 3.2). The joined hold slack
-       is then at least the sum of the two unit slacks.
+     - Fixed. Every output holds its value for a fixed time after the
+       clock at its reference register, every input assumes that time as
+       its minimum delay, and a hold uncertainty covers the skew between
+       units (Coot-MXE Synthesis and Layout, section 3.2).
      - The two-unit check of Coot-MXE Synthesis and Layout, section 3.2,
-       on revision 9ba6861. Joined after hold repair, the two flops had
-       +35.1 ps with the receiving clock 23 ps late. The unit layouts of
-       section 6.2 of that document meet the budget at every port.
+       on revision 9ba6861. The unit layouts of section 6.2 of that
+       document meet the budget at every port.
    * - 17
      - The ``make gls`` result in the README and in section 6.4 of the
        synthesis document comes from the build with the vendor flip-flops,
@@ -303,13 +301,11 @@ The faults found are listed in the following table.
      - medium
      - Fixed. Each net between units has one boundary time, which is the
        output limit of its driver and the input delay of its receivers, and
-       a handshake chain through units has 300 ps for each unit it passes
-       (Coot-MXE Synthesis and Layout, section 3.1). A combinational path
-       between two ports that are both left out of the chains fails the
-       run of its unit.
+       a handshake chain through units has a share of the period for each
+       unit it passes (Coot-MXE Synthesis and Layout, section 3.1).
      - The unit layouts of ``make pnr`` under these budgets (Coot-MXE
        Synthesis and Layout, sections 6.2 and 6.6, which also list the
-       units not yet laid out again). A second trace of the
+       units that have not been laid out under them). A second trace of the
        combinational paths, with Yosys on the RTL of every unit and with
        OpenSTA on ten synthesized unit netlists, found the same port pairs
        as the table. A check of the port connections of both tops finds

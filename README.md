@@ -133,7 +133,7 @@ minutes). The commits after it change documents only.
 | Line and branch coverage, vector unit | at least 90% each | 517 of 517 lines, 332 of 332 branches | `make coverage` | 6c4c3de |
 | Functional cover points | every bin | 168 of 168 (matrix engine), 126 of 126 (vector unit) | `make coverage` | 6c4c3de |
 | Formal proofs | all pass | 20 passed (8 of the matrix engine, 12 of the vector unit), 0 failed | `make formal` | 6c4c3de |
-| Deliberate test bugs (mutants), 30 per block | every one caught, proved equivalent or waived | matrix engine: 24 caught, 4 proved equivalent, 2 waived; vector unit: 22 caught, 6 proved equivalent, 2 waived | `make mutants` | 6c4c3de |
+| Deliberate test bugs (mutants), 30 per block | every one caught, proved equivalent or waived | 24 caught, 4 proved equivalent and 2 waived in the matrix engine, and 22 caught, 6 proved equivalent and 2 waived in the vector unit | `make mutants` | 6c4c3de |
 | DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 330,052 cells, worst slack +183.1 ps | `make synth` | b43ee31 |
 | DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,074,505 cells, worst slack +556.6 ps | `make synth` | b43ee31 |
 | `cmx_vec_top` hierarchical synthesis, slow corner, 400 MHz | no negative slack | 1,248,942 cells, worst slack +756.4 ps | `make synth` | b43ee31 |
@@ -152,25 +152,25 @@ minutes). The commits after it change documents only.
 | Router memory | The detailed routers of `cmx_post` (16.3 GB), `cmx_stage_a` (12.2 GB) and `cmx_pe_array` (10.4 GB) cannot run side by side on a 24 GB host (`syn/README.rst` section 6.5). |
 | Layouts under the composing budgets | `cmx_stage_a`, `cmx_post` and `cmx_vec_unpack` have not been laid out under the boundary times of `syn/README.rst` section 3.1. Their layouts ran with 500 ps on every unit port, which does not compose, so their port paths are not yet signed off at 400 MHz. The lane blocks of `cmx_post`, `cmx_vec_stats` and `cmx_vec_out` were not laid out again, and their constraints and RTL (apart from a comment) are unchanged. |
 | Paths in no layout run | The wires between units, the read credit gates of `cmx_vec_top` and the tag FIFOs are in no unit run, because neither block top is laid out; `make synth` times the gates and FIFOs without wires (`syn/README.rst` section 3.1). |
-| Gate-level flip-flop models | `make gls` runs behavioural ASAP7 flip-flop models (`dv/gls/asap7_seq.v`), because Verilator 5.052 can pass a value through two vendor UDP flops on one clock edge; `make xcheck` runs the vendor models. |
+| Gate-level flip-flop models | `make gls` runs behavioural ASAP7 flip-flop models (`dv/gls/asap7_seq.v`), because Verilator 5.052 can pass a value through two vendor UDP flops on one clock edge. `make xcheck` runs the vendor models. |
 | Netlist revision not checked | `make gls` and `make xcheck` take whatever netlist the synthesis folder holds, with no check that it was built from the current RTL. |
 | Vector X check memory | The Icarus compile of the whole vector netlist peaks at 11.2 GiB, close to the 12 GiB limit of the target, so `XCHECK_VEC_LANES=unknown` is the setting for a busy host. |
 | Flush gap in simulation | No test offers a wavefront within three cycles of a flush, so the launch hold of `cmx_feed` is checked by the bounded drain proof only. |
 | Register-file write mask | `wmask_in` of the macros is tied high as if active high, because no platform view states its polarity. |
 | Controls left to synthesis buffering | The row load of `cmx_writer`, the parameter set select of `cmx_post`, the format copies of `cmx_vec_writer` (merged by synthesis into one net of 121 pins) and the broadcast registers of `cmx_vec_out` (up to 144 pins) reach their loads through buffering, and time with margin. |
 | Bounded proofs and argued assumptions | The matrix writer (12 cycles), drain credit (30 cycles) and vector completion bound (80 cycles) proofs are bounded, and both abort bound proofs assume a port drain time of 90 cycles that is argued, not proved. |
-| Proof sizes and contracts | Port A read credits are proved at 4, not 32; the vector control proofs assume that the datapath keeps row order; the RTL's own assertions join no proof, so each harness restates what it needs. |
+| Proof sizes and contracts | Port A read credits are proved at 4, not 32. The vector control proofs assume that the datapath keeps row order. The RTL's own assertions join no proof, so each harness restates what it needs. |
 | Response FIFO depth | Nothing checks at elaboration that `rsp_depth` is at least `rd_outstanding`, and a smaller response FIFO overflows. |
-| Vector writer region assertion | The RTL assertion of `cmx_vec_writer` checks the whole Y span, not each row; the per-row check is in the bind checker and the proof. |
+| Vector writer region assertion | The RTL assertion of `cmx_vec_writer` checks the whole Y span, not each row. The per-row check is in the bind checker and the proof. |
 | Unhit coverage points | A per-command count of 2^32 in `cmx_post`, one `default` arm of `cmx_cmd_ring` and the same-cycle read and write arm of the register-file model are not reached in simulation. |
 | Coverage from the initial state | Two `default` arms of the state cases of `cmx_cmd_ring` count as hit from the random state before reset in some seeds, not in operation. |
 | Returning arms excluded | Verilator 5.052 counts zero for a case item or `if` arm that returns, so those arms (the lane combine selection among them) are excluded and checked by the bit-exact results only. |
 | Coverage sampling | Matrix read-error positions are classified for GEMM tiles only, and a vector abort between a descriptor read and the first data transfer falls in no phase bin. |
 | Review finding 11 | Counter saturation is covered by the counter proof and assertions, because no simulation reaches 2^32 events. |
-| Random ranges | The matrix random tests draw sizes up to 3 x DIM and K up to 200, with the wider shapes from the `sweep_*` and directed tests; the vector random tests run on three seeds each in `make test` (`doc/verification.rst` section 6 gives the wider sweeps). |
+| Random ranges | The matrix random tests draw sizes up to 3 x DIM and K up to 200, with the wider shapes from the `sweep_*` and directed tests. The vector random tests run on three seeds each in `make test` (`doc/verification.rst` section 6 gives the wider sweeps). |
 | Checker declarations | Tests that abort or reset declare only the commands that must complete, so their checker counts are lower bounds. |
 | Mutant waivers | Rows 8, 24, 59 and 60 are waived without a proof, and rows 31, 45, 47, 56, 58, 63 and 64 are proved equivalent under stated input assumptions (`dv/mutants_eqy/README.rst`). |
 | Abort checks that restate | The halt assertions of `cmx_agen_a`, `cmx_agen_b` and `cmx_cmd_ring` restate their assignments, and the quiet check of `vec_abort_last_write` starts at the register read of `ABORT_DONE`, not in cycle A. |
-| CI time | `.ci/run` took 34 minutes (134 CPU minutes) with `CI_JOBS=4` on an eight-core host that routed layouts beside it, against an aim of half an hour; it was not timed on an idle or a two-core host. |
+| CI time | `.ci/run` took 34 minutes (134 CPU minutes) with `CI_JOBS=4` on an eight-core host that routed layouts beside it, against an aim of half an hour. It was not timed on an idle or a two-core host. |
 | Vector unit area | Each of the 32 statistics and output lanes has its own exp2 unit, about 530,000 cells in all, because each lane takes one element a cycle. |
 | Vector numerics near the FP32 top | Rounding t = c x to 24 bits can move a SOFTMAX weight by a large factor there, so the error bound of `doc/vec_interface.rst` section 7.13 holds but says little. |
