@@ -68,9 +68,9 @@ endif
 # the status table (two fakeregfile_64x64) and the B row FIFO at Dim 32 (six
 # fakeregfile_32x46). The synthesis front end takes each macro named in
 # ADDITIONAL_LIBS as a black box and ignores its simulation model. The
-# operand slots of cmx_stage_a are byte shift registers in flops and are no
-# longer inferred as a memory. The limit stays at their former 32,768 bits,
-# an upper bound that stops synthesis if a larger array falls back to flops.
+# operand slots of cmx_stage_a (32,768 bits at Dim 32) are byte shift
+# registers, which synthesis does not infer as a memory. The limit stops
+# synthesis if a larger inferred array falls back to flops.
 export ADDITIONAL_LEFS       = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
                                $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
                                $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
@@ -86,20 +86,19 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # ----------------------------------------------------------------------------
 # The array, the post-processing stage and the statistics and output stages
 # of the vector unit place their repeated unit as a macro. A block stays
-# below M6, where its parent runs the power stripes
-# that reach the block pins.
+# below M6, where its parent runs the power stripes that reach the block
+# pins.
 #
 # CTS of both parents keeps the clock insertion delay inside their blocks.
 # Without it the PE clock pins of cmx_pe_array arrive about 500 ps after
-# the registers that drive them, which fails hold on flush, and under the
-# composing port budgets the lane inputs of cmx_post failed hold by 64.6 ps
-# with hold repair at its buffer limit.
+# the registers that drive them, which fails hold on flush, and the lane
+# inputs of cmx_post fail hold by more than hold repair can buffer.
 #
 # Hold repair of cmx_post keeps 35 ps of margin, because detailed routing
-# took up to 29 ps of BC hold slack at the lane inputs after a repair to
-# zero. Margins of 50 and 40 ps ran into the repair buffer limit. The two
-# lane parents of the vector unit have the same structure and keep the same
-# margin.
+# can take up to 29 ps of BC hold slack at the lane inputs after a repair
+# to zero, and a margin of 40 ps or more runs into the repair buffer limit.
+# The two lane parents of the vector unit have the same structure and keep
+# the same margin.
 #
 # The parent is read without the RTL of its block, so slang elaborates the
 # instances against the liberty cell of the block. The cell has no Cfg
@@ -119,7 +118,7 @@ export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
 export VERILOG_FILES     = $(filter-out $(addprefix %/,$(addsuffix .sv,$(BLOCKS))),$(CMX_SOURCES))
 export SYNTH_SLANG_ARGS  = -Wno-undefined-param-override
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-export CTS_ARGS          = -sink_clustering_enable -repair_clock_nets $(CMX_CTS_ARGS_$(CMX_TOP))
+export CTS_ARGS          = -sink_clustering_enable -repair_clock_nets
 ifneq ($(CMX_HOLD_MARGIN_$(CMX_TOP)),)
 export HOLD_SLACK_MARGIN = $(CMX_HOLD_MARGIN_$(CMX_TOP))
 endif
