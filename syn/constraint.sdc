@@ -23,24 +23,16 @@ set io_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 # ----------------------------------------------------------------------------
 # Setup budget
 # ----------------------------------------------------------------------------
-# The two block tops sit beside the scratchpad and the tile interconnect,
-# which own up to 20% of the period on each side. A hardened block takes
-# the same share, because its parent times every path through its pins
-# with the abstract of the block, and its only neighbours are in the parent.
-#
-# Every other design is a unit. Each net between two units has one boundary
-# time, which is both the latest arrival that the driving unit must meet at
-# its output and the input delay that the receiving unit assumes, so the two
-# runs of a boundary add up to one check of the period. A net that starts a
-# combinational path through another unit has hop 0, and the net that such
-# a path drives has the hop of its input plus one. Hop h is at
-# chain_start + h * chain_step, so a unit passing a hop on gets chain_step.
-# A port that is not listed has the half period, and a unit input fed by a
-# block input is never given less than the 20% of the block. A net that no
-# receiver passes on is left unlisted where the half period is later than
-# its hop, to give the unit that drives it more time. The credit return of
-# the vector address generators is one hop past the half period, as the
-# credit gates of cmx_vec_top sit before it.
+# A port time is the latest arrival at the port after the reference clock.
+# An input delay is that time, and an output delay is the rest of the
+# period. A block top or hardened block leaves 20% of the period on each
+# side to the logic outside it. A unit port takes the time of its net, which
+# the driving unit must meet and every receiver assumes. A port on a
+# combinational chain through units is listed with its hop h and has the
+# time chain_start + h * chain_step. Every unlisted port has the half
+# period. credit_return of cmx_vec_agen has hop 3, the first past the half
+# period, because it is driven by credit gates in cmx_vec_top whose inputs
+# have the half period.
 set block_tops       {cmx_top cmx_vec_top}
 set hardened_blocks  {cmx_pe cmx_post_lane cmx_vec_stats_lane cmx_vec_out_lane}
 set block_io_time    [expr {$clk_period * 0.20}]
@@ -75,16 +67,15 @@ set port_hops [dict create \
   cmx_vec_out        {cmd 0 emit_allow 0 slice 0 slice_valid 1 stats_pop 2} \
   cmx_vec_writer     {cmd 0 wr_req_ready 0 halt 1 idle 2 wr_req_valid 2}]
 
-proc fixed_share {design} {
-  global block_tops hardened_blocks
-  return [expr {$design in $block_tops || $design in $hardened_blocks}]
-}
-
 # Bus bits take the time of their bus
-proc port_time {design port} {
-  global block_io_time unit_default chain_start chain_step port_hops
-  if {[fixed_share $design]} {
-    return $block_io_time
+proc port_time {design port direction} {
+  global clk_period block_tops hardened_blocks block_io_time
+  global unit_default chain_start chain_step port_hops
+  if {$design in $block_tops || $design in $hardened_blocks} {
+    if {$direction eq "input"} {
+      return $block_io_time
+    }
+    return [expr {$clk_period - $block_io_time}]
   }
   regsub {\[[0-9]+\]$} [get_name $port] {} name
   if {[dict exists $port_hops $design $name]} {
@@ -97,14 +88,10 @@ set design        [current_design]
 set input_groups  [dict create]
 set output_groups [dict create]
 foreach port $data_inputs {
-  dict lappend input_groups [port_time $design $port] $port
+  dict lappend input_groups [port_time $design $port input] $port
 }
 foreach port [all_outputs] {
-  set time [port_time $design $port]
-  if {[fixed_share $design]} {
-    set time [expr {$clk_period - $block_io_time}]
-  }
-  dict lappend output_groups $time $port
+  dict lappend output_groups [port_time $design $port output] $port
 }
 dict for {time ports} $input_groups {
   set_input_delay -clock clk -max $time -reference_pin $io_reference $ports
