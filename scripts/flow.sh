@@ -115,13 +115,24 @@ read_spef $env(CMX_SPEF)
 set_propagated_clock [all_clocks]
 
 # Fill cells are left out of the count. A hardened block counts as one cell.
+# A cell with signal pins and no liberty model would be left out of timing.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
 set area 0.0
+set unlinked {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set name [$master getName]
+  if {![info exists checked($name)]} {
+    set checked($name) 1
+    set signal_pins 0
+    foreach mterm [$master getMTerms] {
+      if {[$mterm getSigType] ni {POWER GROUND}} { incr signal_pins }
+    }
+    if {$signal_pins && ![llength [get_lib_cells -quiet */$name]]} { lappend unlinked $name }
+  }
   if {[$master getType] eq "CORE_SPACER"} { continue }
   incr cells
   if {[$master isBlock]} { incr macros }
@@ -130,18 +141,73 @@ foreach inst [$block getInsts] {
 set die [$block getDieArea]
 set die_area [expr {double([$die dx]) * [$die dy] / $dbu / $dbu}]
 
+# Parasitics
+# Unused inputs and the dummy clock loads of CTS drive no load and carry
+# no parasitics. Every other driver must be annotated.
+with_output_to_variable text { report_parasitic_annotation -report_unannotated }
+set unannotated {}
+set partial 0
+foreach line [split $text "\n"] {
+  if {[string match "*partially unannotated*" $line]} { set partial 1 }
+  if {![regexp {^ (\S+)$} $line -> driver]} { continue }
+  set term [$block findITerm $driver]
+  if {$term eq "NULL"} { set term [$block findBTerm $driver] }
+  if {$term ne "NULL" && !$partial} {
+    set net [$term getNet]
+    if {$net eq "NULL" || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
+  }
+  lappend unannotated $driver
+}
+
+# Port delays
+# write_sdc gives each port delay its own command with explicit min and
+# max flags, so the constraints are read back in that form.
+set sdc_channel [file tempfile sdc_path .sdc]
+close $sdc_channel
+write_sdc -no_timestamp $sdc_path
+set sdc_channel [open $sdc_path]
+set port_delays [dict create]
+foreach line [split [read $sdc_channel] "\n"] {
+  if {![regexp {^set_(input|output)_delay .*\[get_ports \{([^\}]+)\}\]$} $line -> direction port]} { continue }
+  set bounds [regexp -all -inline -- {-min|-max} $line]
+  if {$bounds eq ""} { set bounds {-min -max} }
+  foreach bound $bounds { dict set port_delays $direction $port $bound 1 }
+}
+close $sdc_channel
+file delete $sdc_path
+set undelayed {}
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    foreach bound {-min -max} {
+      if {![dict exists $port_delays $direction $name $bound]} { lappend undelayed "$name $bound" }
+    }
+  }
+}
+
+# Summary
+with_output_to_variable drv { report_check_types -max_slew -max_capacitance -max_fanout -violators }
 puts "corner $env(CMX_CORNER)"
-puts "routed [design_is_routed]"
+puts "routed [design_is_routed -verbose]"
 puts "cells $cells"
 puts "macros $macros"
 puts [format "cell_area_um2 %.1f" $area]
 puts [format "die_area_um2 %.1f" $die_area]
+puts "clocks [llength [all_clocks]]"
+puts [string trim "unlinked_cells [llength $unlinked] $unlinked"]
+puts [string trim "unannotated_drivers [llength $unannotated] [lrange $unannotated 0 9]"]
+puts [string trim "ports_without_delay [llength $undelayed] [lrange $undelayed 0 9]"]
+puts "design_rule_violations [regexp -all {\(VIOLATED\)} $drv]"
+puts "constraints_clean [check_setup -verbose]"
 puts [format "worst_setup_ps %.1f" [sta::time_sta_ui [sta::worst_slack_cmd max]]]
 puts [format "worst_hold_ps %.1f" [sta::time_sta_ui [sta::worst_slack_cmd min]]]
 report_wns -max
 report_tns -max
 report_wns -min
 report_tns -min
+
+# Details
+puts $drv
 report_check_types -max_slew -max_capacitance -max_fanout
 report_checks -path_delay max -format end -group_path_count 5
 report_checks -path_delay min -format end -group_path_count 5
@@ -245,32 +311,75 @@ unit_blocks() {
   flow_var BLOCKS CMX_TOP="$1" CMX_DIM=$layout_dim
 }
 
+reports() {
+  echo "$out/reports/asap7/$1/base"
+}
+
+# A unit that fails before its check must not leave the reports of an
+# earlier run behind for the summary.
+clear_reports() {
+  rm -f "$out/layout_$1_WC.rpt" "$out/layout_$1_BC.rpt" "$out/layout_$1_drc.txt"
+}
+
 check_layout() {
-  local name=$1 nickname=$2 results logs drc corner report key
+  local name=$1 nickname=$2 results logs markers drc marker_count corner report libs key
   shift 2
   results=$(results "$nickname")
   logs=$(logs "$nickname")
+  markers=$(reports "$nickname")/5_route_drc.rpt
 
   for file in "$results/6_final.odb" "$results/6_final.sdc" "$results/6_final.spef"; do
     require "$file"
   done
   require "$logs/5_2_route.log"
+  [[ -f $markers ]] || fail "missing $markers"
+
+  # The count of the last router iteration must match the markers that the
+  # router writes with it.
   drc=$(grep -o 'Number of violations = [0-9]*' "$logs/5_2_route.log" | tail -n 1 || true)
   [[ -n $drc ]] || fail "no violation count in $logs/5_2_route.log"
-  echo "${drc##* }" >"$out/layout_${name}_drc.txt"
-  [[ $drc == "Number of violations = 0" ]] || fail "$name router DRC: '$drc' in $logs/5_2_route.log"
+  drc=${drc##* }
+  marker_count=$(grep -c '^violation type:' "$markers" || true)
+  echo "$drc" >"$out/layout_${name}_drc.txt"
+  [[ $drc == "$marker_count" ]] ||
+    fail "$name router DRC: $drc in $logs/5_2_route.log but $marker_count in $markers"
+  ((drc == 0)) || fail "$name router DRC: $drc violations in $logs/5_2_route.log"
 
   for corner in WC BC; do
+    libs=$(flow_var "${corner}_LIB_FILES" "$@") && [[ -n $libs ]] || fail "no ${corner}_LIB_FILES for $name"
     report=$out/layout_${name}_$corner.rpt
-    CMX_LIBS=$(flow_var "${corner}_LIB_FILES" "$@") CMX_ODB=$results/6_final.odb \
-      CMX_SDC=$results/6_final.sdc CMX_SPEF=$results/6_final.spef CMX_CORNER=$corner \
-      openroad -no_init -no_splash -exit "$out/sta_layout.tcl" >"$report" 2>&1 ||
+    CMX_LIBS=$libs CMX_ODB=$results/6_final.odb CMX_SDC=$results/6_final.sdc CMX_SPEF=$results/6_final.spef \
+      CMX_CORNER=$corner openroad -no_init -no_splash -exit "$out/sta_layout.tcl" >"$report" 2>&1 ||
       fail "timing of $name at $corner failed, see $report"
-    for key in '^routed 1$' '^cells [0-9]+$' '^worst_setup_ps ' '^worst_hold_ps ' \
+  done
+
+  # The platform libraries raise STA-1212 when they are read. No other
+  # warning is let through.
+  for corner in WC BC; do
+    report=$out/layout_${name}_$corner.rpt
+    if grep -Pq '^(\[(WARNING|ERROR) (?!STA-1212\])|Warning: |Error: )' "$report"; then
+      fail "$name at $corner: warning or error in $report"
+    fi
+    for key in '^routed 1$' '^cells [0-9]+$' '^clocks [1-9][0-9]*$' '^unlinked_cells 0$' \
+      '^unannotated_drivers 0$' '^ports_without_delay 0$' '^design_rule_violations 0$' '^constraints_clean 1$' \
+      '^worst_setup_ps [0-9]{1,5}\.[0-9]$' '^worst_hold_ps [0-9]{1,5}\.[0-9]$' \
       '^wns max 0' '^wns min 0' '^tns max 0' '^tns min 0'; do
       require_line "$report" "$key"
     done
     echo "flow.sh: $name $corner $(grep -E '^(routed|cells|worst_setup_ps|worst_hold_ps) ' "$report" | paste -sd ' ')"
+  done
+}
+
+# Each abstract must be written after the layout of its block, and the
+# parent laid out after the abstract that it is timed with.
+check_abstracts() {
+  local unit=$1 nickname=$2 block results file
+  for block in $(unit_blocks "$unit"); do
+    results=$(results "${nickname}_$block")
+    for file in "$results/$block.lef" "$results/${block}_WC.lib" "$results/${block}_BC.lib"; do
+      [[ $file -nt $results/6_final.odb && ! $file -nt $(results "$nickname")/6_final.odb ]] ||
+        fail "$file is older than the layout of $block or newer than the layout of $unit"
+    done
   done
 }
 
@@ -280,6 +389,11 @@ pnr_unit() {
   config=$(unit_config "$unit")
   nickname=$(flow_var DESIGN_NICKNAME CMX_TOP="$unit" CMX_DIM=$layout_dim)
   [[ -n $nickname ]] || fail "no nickname for $unit"
+
+  for block in $(unit_blocks "$unit"); do
+    clear_reports "$unit.$block"
+  done
+  clear_reports "$unit"
 
   for block in $(unit_blocks "$unit"); do
     block_nickname=${nickname}_$block
@@ -311,6 +425,7 @@ pnr_unit() {
   echo "flow.sh: place and route $unit on $cores cores, log $out/make_pnr_$unit.log"
   orfs CMX_TOP="$unit" CMX_DIM=$layout_dim NUM_CORES="$cores" finish >"$out/make_pnr_$unit.log" 2>&1 ||
     fail "layout of $unit failed, see $out/make_pnr_$unit.log"
+  check_abstracts "$unit" "$nickname"
   check_layout "$unit" "$nickname" CMX_TOP="$unit" CMX_DIM=$layout_dim
   echo "flow.sh: $unit routed with no DRC violation and no negative slack"
 }

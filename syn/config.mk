@@ -100,6 +100,10 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # The two lane parents of the vector unit have the same structure and keep
 # the same margin.
 #
+# Slew repair of cmx_pe_array aims 20% below the library limit, because the
+# hold buffers and detailed routes after the last repair add more than 10%
+# to the slew of the group copies that drive eight PE blocks each.
+#
 # The parent is read without the RTL of its block, so slang elaborates the
 # instances against the liberty cell of the block. The cell has no Cfg
 # parameter, and the override is let through as a warning. With the RTL
@@ -113,6 +117,7 @@ CMX_BLOCKS_cmx_vec_out        = cmx_vec_out_lane
 CMX_HOLD_MARGIN_cmx_post      = 35
 CMX_HOLD_MARGIN_cmx_vec_stats = 35
 CMX_HOLD_MARGIN_cmx_vec_out   = 35
+CMX_SLEW_MARGIN_cmx_pe_array  = 20
 ifneq ($(CMX_BLOCKS_$(CMX_TOP)),)
 export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
 export VERILOG_FILES     = $(filter-out $(addprefix %/,$(addsuffix .sv,$(BLOCKS))),$(CMX_SOURCES))
@@ -121,6 +126,9 @@ export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export CTS_ARGS          = -sink_clustering_enable -repair_clock_nets
 ifneq ($(CMX_HOLD_MARGIN_$(CMX_TOP)),)
 export HOLD_SLACK_MARGIN = $(CMX_HOLD_MARGIN_$(CMX_TOP))
+endif
+ifneq ($(CMX_SLEW_MARGIN_$(CMX_TOP)),)
+export SLEW_MARGIN       = $(CMX_SLEW_MARGIN_$(CMX_TOP))
 endif
 export GDS_ALLOW_EMPTY  := $(if $(GDS_ALLOW_EMPTY),$(GDS_ALLOW_EMPTY)|)$(strip $(BLOCKS))
 endif
