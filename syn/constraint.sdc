@@ -43,7 +43,7 @@ set chain_step       300
 set port_hops [dict create \
   cmx_csr            {abort 0 seq_aborting 1 seq_idle 1} \
   cmx_seq            {abort 0 cmd 0 flush 0 tok_o_valid 0 halt 1 desc_req_valid 1 seq_aborting 1
-                      seq_idle 1 tok_o_ready 1 wr_idle 2 desc_req_ready 3} \
+                      seq_idle 1 wr_idle 2 desc_req_ready 3} \
   cmx_rd_mux         {req_valid 2 req_ready 3} \
   cmx_agen_a         {cmd 0 flush 0 halt 1 req_valid 2 req_ready 3 ent_valid 4} \
   cmx_agen_b         {cmd 0 flush 0 halt 1 credit_ret 2 req_valid 2 req_ready 3 ent_valid 4} \
@@ -51,8 +51,8 @@ set port_hops [dict create \
   cmx_stage_b        {cmd 0 flush 0 row_valid 0 row_ready 1 credit_ret 2 ent_valid 4} \
   cmx_feed           {cmd 0 flush 0 a_col_last 0 a_col_valid 0 b_row_valid 0 a_col_ready 1
                       b_row_ready 1} \
-  cmx_pe_array       {flush 0 dr_last 0 dr_valid 0 dr_ready 1} \
-  cmx_post           {cmd 0 flush 0 tok_valid 0 dr_last 0 dr_valid 0 dr_ready 1 tok_ready 1} \
+  cmx_pe_array       {flush 0 dr_last 0 dr_valid 0} \
+  cmx_post           {cmd 0 flush 0 tok_valid 0 dr_last 0 dr_valid 0} \
   cmx_writer         {cmd 0 flush 0 halt 1 idle 2 wr_req_valid 2} \
   cmx_vec_seq        {abort 0 cmd 0 pload_valid 0 row_a_valid 0 row_b_valid 0 halt 1
                       desc_req_valid 1 seq_aborting 1 seq_idle 1 stats_pop 2 wr_idle 2
