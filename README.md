@@ -112,34 +112,34 @@ The matrix engine is at release 1.0, and release 1.1 of both blocks
 (`CHANGELOG.rst`) waits for the layouts listed in the known issues. Each
 figure below names the make target and the revision it was measured on.
 The figures of `make test`, `make coverage`, `make formal` and
-`make mutants` come from one `.ci/run` on a clean clone of revision 6c4c3de
-with an empty HOME and `CI_JOBS=4`, which passed in 34 minutes (134 CPU
+`make mutants` come from one `.ci/run` on a clean clone of revision 976eb18
+with an empty HOME and `CI_JOBS=4`, which passed in 31 minutes (121 CPU
 minutes). The commits after it change documents only.
 
 | Figure | Target | Measured | Make target | Revision |
 | --- | --- | --- | --- | --- |
-| MAC utilization, two INT8 GEMMs M = N = 256, K = 1,024, DIM 32, stall-free | at least 90% | 99.70% | `make test` (`util`) | 6c4c3de |
-| The same with 20% random read stalls | at least 70% | 79.27% | `make test` (`util_stall`) | 6c4c3de |
-| Matrix engine, malformed descriptor, doorbell to status, empty ring and behind a running command | at most 16 cycles | 16 and at most 3 cycles | `make test` (`desc_budget`, `err_precedence`) | 6c4c3de |
-| Matrix engine, abort to `ABORT_DONE` under traffic | at most 300 cycles | at most 14 cycles | `make test` (`abort_sweep`) | 6c4c3de |
-| Vector SOFTMAX BF16, R = 64, L = 4,096, stall-free / 20% read stalls | at least 90% / 70% | 97.77% / 77.96% | `make test` (`vec_rate_long`, `vec_rate_long_stall`) | 6c4c3de |
-| Vector SOFTMAX BF16, R = 1,024, L = 256, stall-free / 20% read stalls | at least 90% / 70% | 99.19% / 78.99% | `make test` (`vec_rate_mid`, `vec_rate_mid_stall`) | 6c4c3de |
-| Vector LAYERNORM BF16, R = 256 (four commands of 64 rows), L = 4,096, stall-free / 20% read stalls | at least 90% / 70% | 96.61% / 77.09% | `make test` (`vec_rate_norm`, `vec_rate_norm_stall`) | 6c4c3de |
-| Vector SOFTMAX BF16, R = 4,096, L = 16, stall-free / 20% read stalls | reported only | 87.99% / 76.69% | `make test` (`vec_rate_short`, `vec_rate_short_stall`) | 6c4c3de |
-| Vector malformed descriptor, doorbell to status, empty ring and behind a running command with 20% stalls | at most 16 cycles | 16 and at most 3 cycles | `make test` (`vec_desc_budget`) | 6c4c3de |
-| Vector abort to `ABORT_DONE` under traffic, no write after it | at most 300 cycles | at most 37 cycles | `make test` (`vec_abort_traffic`, `vec_abort_points`) | 6c4c3de |
-| Top-level, unit and model tests of both blocks | all pass | 208 passed, 0 failed | `make test` | 6c4c3de |
-| Line and branch coverage, matrix engine | at least 90% each | 453 of 455 lines, 482 of 483 branches | `make coverage` | 6c4c3de |
-| Line and branch coverage, vector unit | at least 90% each | 517 of 517 lines, 332 of 332 branches | `make coverage` | 6c4c3de |
-| Functional cover points | every bin | 168 of 168 (matrix engine), 126 of 126 (vector unit) | `make coverage` | 6c4c3de |
-| Formal proofs | all pass | 20 passed (8 of the matrix engine, 12 of the vector unit), 0 failed | `make formal` | 6c4c3de |
-| Deliberate test bugs (mutants), 30 per block | every one caught, proved equivalent or waived | 24 caught, 4 proved equivalent and 2 waived in the matrix engine, and 22 caught, 6 proved equivalent and 2 waived in the vector unit | `make mutants` | 6c4c3de |
+| MAC utilization, two INT8 GEMMs M = N = 256, K = 1,024, DIM 32, stall-free | at least 90% | 99.70% | `make test` (`util`) | 976eb18 |
+| The same with 20% random read stalls | at least 70% | 79.27% | `make test` (`util_stall`) | 976eb18 |
+| Matrix engine, malformed descriptor, doorbell to status, empty ring and behind a running command | at most 16 cycles | 16 and at most 3 cycles | `make test` (`desc_budget`, `err_precedence`) | 976eb18 |
+| Matrix engine, abort to `ABORT_DONE` under traffic | at most 300 cycles | at most 14 cycles | `make test` (`abort_sweep`) | 976eb18 |
+| Vector SOFTMAX BF16, R = 64, L = 4,096, stall-free / 20% read stalls | at least 90% / 70% | 97.77% / 77.96% | `make test` (`vec_rate_long`, `vec_rate_long_stall`) | 976eb18 |
+| Vector SOFTMAX BF16, R = 1,024, L = 256, stall-free / 20% read stalls | at least 90% / 70% | 99.19% / 78.99% | `make test` (`vec_rate_mid`, `vec_rate_mid_stall`) | 976eb18 |
+| Vector LAYERNORM BF16, R = 256 (four commands of 64 rows), L = 4,096, stall-free / 20% read stalls | at least 90% / 70% | 96.61% / 77.09% | `make test` (`vec_rate_norm`, `vec_rate_norm_stall`) | 976eb18 |
+| Vector SOFTMAX BF16, R = 4,096, L = 16, stall-free / 20% read stalls | reported only | 87.99% / 76.69% | `make test` (`vec_rate_short`, `vec_rate_short_stall`) | 976eb18 |
+| Vector malformed descriptor, doorbell to status, empty ring and behind a running command with 20% stalls | at most 16 cycles | 16 and at most 3 cycles | `make test` (`vec_desc_budget`) | 976eb18 |
+| Vector abort to `ABORT_DONE` under traffic, no write after it | at most 300 cycles | at most 37 cycles | `make test` (`vec_abort_traffic`, `vec_abort_points`) | 976eb18 |
+| Top-level, unit and model tests of both blocks | all pass | 208 passed, 0 failed | `make test` | 976eb18 |
+| Line and branch coverage, matrix engine | at least 90% each | 453 of 455 lines, 482 of 483 branches | `make coverage` | 976eb18 |
+| Line and branch coverage, vector unit | at least 90% each | 517 of 517 lines, 332 of 332 branches | `make coverage` | 976eb18 |
+| Functional cover points | every bin | 168 of 168 (matrix engine), 126 of 126 (vector unit) | `make coverage` | 976eb18 |
+| Formal proofs | all pass | 20 passed (8 of the matrix engine, 12 of the vector unit), 0 failed | `make formal` | 976eb18 |
+| Deliberate test bugs (mutants), 30 per block | every one caught, proved equivalent or waived | 24 caught, 4 proved equivalent and 2 waived in the matrix engine, and 22 caught, 6 proved equivalent and 2 waived in the vector unit | `make mutants` | 976eb18 |
 | DIM 8 flat synthesis, slow corner, 400 MHz | no negative slack | 330,052 cells, worst slack +183.1 ps | `make synth` | b43ee31 |
 | DIM 32 hierarchical synthesis, slow corner, 400 MHz | no negative slack | 3,074,505 cells, worst slack +556.6 ps | `make synth` | b43ee31 |
 | `cmx_vec_top` hierarchical synthesis, slow corner, 400 MHz | no negative slack | 1,248,942 cells, worst slack +756.4 ps | `make synth` | b43ee31 |
 | DIM 8 netlist in `gls_gemm` / vector netlists in `gls_vec` | pass | pass, 3 commands in 409 cycles / 5 commands in 680 cycles, as in the RTL | `make gls` | b43ee31 |
 | DIM 8 and vector netlists from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` | b43ee31 |
-| Matrix engine unit layouts at DIM 8 under the composing port budgets, WC and BC | routed, no DRC violation, no negative setup or hold slack, and the other layout checks of `syn/README.rst` section 4.1 | 14 of 16 units and blocks pass. `cmx_pe_array` fails the maximum slew check at WC, and `cmx_post` is not yet laid out under these budgets (Known issues). | `make pnr` | per unit, 342fb9e to 815af28, `syn/README.rst` section 6.2 |
+| Matrix engine unit layouts at DIM 8 under the composing port budgets, WC and BC | routed, no DRC violation, no negative setup or hold slack, and the other layout checks of `syn/README.rst` section 4.1 | 15 of 16 units and blocks pass. `cmx_post` is not yet laid out under these budgets (Known issues). | `make pnr` | per unit, 342fb9e to 976eb18, `syn/README.rst` section 6.2 |
 | Vector unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack, and the other layout checks of `syn/README.rst` section 4.1 | `cmx_vec_seq`, `cmx_vec_desc_check`, `cmx_vec_agen` and `cmx_vec_unpack` pass under the composing port budgets, and the two lane blocks pass on their b43ee31 layouts, whose constraints are those of this release and which were not timed with the checks of ports, models, parasitics and design rules. `cmx_vec_out`, `cmx_vec_params` and `cmx_vec_rsp_fifo` failed hold in a first attempt, and three units have no completed layout (Known issues). | `make pnr` | per unit, 815af28 and b43ee31, `syn/README.rst` section 6.6 |
 
 ## Known issues
@@ -148,9 +148,8 @@ minutes). The commits after it change documents only.
 | --- | --- |
 | Layout of DIM 32 and of `cmx_top` | Not laid out: `cmx_top` is about 330,000 cells at DIM 8, so layout runs unit by unit, and the reset synchronizer and top-level glue of both blocks are in no unit run. |
 | Vector unit layouts | First attempts: `cmx_vec_out` stopped in hold repair after CTS at -475.6 ps (parent flops against the lane block insertion delay) `cmx_vec_params` at -69.6 ps (RAM macro pins fed straight from the unit inputs), and `cmx_vec_rsp_fifo` was routed with 0 DRC but -0.8 ps of hold at BC, so release 1.1 is not yet made (`syn/README.rst` section 6.6). |
-| `cmx_pe_array` maximum slew | Three inverters after the `shift` and `flush` group copies of rows 2 and 3 reach 357.4, 352.7 and 322.6 ps at WC, past the 320 ps limit of the libraries, so the slack through them is extrapolated and the layout fails `make pnr` (`syn/README.rst` section 6.2). |
 | Vector unit layouts not finished | `cmx_vec_stats` (16 lane blocks placed), `cmx_vec_writer` and `cmx_vec_rowmath` have no completed layout. |
-| Router memory | The detailed routers of `cmx_post` (16.3 GB), `cmx_stage_a` (12.2 GB) and `cmx_pe_array` (10.4 GB) cannot run side by side on a 24 GB host (`syn/README.rst` section 6.5). |
+| Router memory | The detailed routers of `cmx_post` (17.0 GB), `cmx_stage_a` (12.2 GB) and `cmx_pe_array` (10.4 GB) cannot run side by side on a 24 GB host (`syn/README.rst` section 6.5). |
 | Layouts under the composing budgets | `cmx_post` has not been laid out under the boundary times of `syn/README.rst` section 3.1. Its layout ran with 500 ps on every unit port, which does not compose, so its port paths are not yet signed off at 400 MHz. The lane blocks of `cmx_vec_stats` and `cmx_vec_out` were not laid out again, and their constraints and RTL are unchanged. |
 | Paths in no layout run | The wires between units, the read credit gates of `cmx_vec_top` and the tag FIFOs are in no unit run, because neither block top is laid out; `make synth` times the gates and FIFOs without wires (`syn/README.rst` section 3.1). |
 | Gate-level flip-flop models | `make gls` runs behavioural ASAP7 flip-flop models (`dv/gls/asap7_seq.v`), because Verilator 5.052 can pass a value through two vendor UDP flops on one clock edge. `make xcheck` runs the vendor models. |
@@ -172,6 +171,6 @@ minutes). The commits after it change documents only.
 | Checker declarations | Tests that abort or reset declare only the commands that must complete, so their checker counts are lower bounds. |
 | Mutant waivers | Rows 8, 24, 59 and 60 are waived without a proof, and rows 31, 45, 47, 56, 58, 63 and 64 are proved equivalent under stated input assumptions (`dv/mutants_eqy/README.rst`). |
 | Abort checks that restate | The halt assertions of `cmx_agen_a`, `cmx_agen_b` and `cmx_cmd_ring` restate their assignments, and the quiet check of `vec_abort_last_write` starts at the register read of `ABORT_DONE`, not in cycle A. |
-| CI time | `.ci/run` took 34 minutes (134 CPU minutes) with `CI_JOBS=4` on an eight-core host that routed layouts beside it, against an aim of half an hour. It was not timed on an idle or a two-core host. |
+| CI time | `.ci/run` took 31 minutes (121 CPU minutes) with `CI_JOBS=4` on an eight-core host that routed layouts beside it, against an aim of half an hour. It was not timed on an idle or a two-core host. |
 | Vector unit area | Each of the 32 statistics and output lanes has its own exp2 unit, about 530,000 cells in all, because each lane takes one element a cycle. |
 | Vector numerics near the FP32 top | Rounding t = c x to 24 bits can move a SOFTMAX weight by a large factor there, so the error bound of `doc/vec_interface.rst` section 7.13 holds but says little. |
