@@ -100,9 +100,10 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # The two lane parents of the vector unit have the same structure and keep
 # the same margin.
 #
-# Slew repair of cmx_pe_array aims 20% below the library limit, because the
-# hold buffers and detailed routes after the last repair add more than 10%
-# to the slew of the group copies that drive eight PE blocks each.
+# Slew repair of cmx_pe_array and cmx_post aims 20% below the library
+# limit, because the hold buffers and detailed routes after the last repair
+# add more than 10% to the slew of the nets that fan out across the unit to
+# its hardened blocks.
 #
 # The parent is read without the RTL of its block, so slang elaborates the
 # instances against the liberty cell of the block. The cell has no Cfg
@@ -118,6 +119,7 @@ CMX_HOLD_MARGIN_cmx_post      = 35
 CMX_HOLD_MARGIN_cmx_vec_stats = 35
 CMX_HOLD_MARGIN_cmx_vec_out   = 35
 CMX_SLEW_MARGIN_cmx_pe_array  = 20
+CMX_SLEW_MARGIN_cmx_post      = 20
 ifneq ($(CMX_BLOCKS_$(CMX_TOP)),)
 export BLOCKS            = $(CMX_BLOCKS_$(CMX_TOP))
 export VERILOG_FILES     = $(filter-out $(addprefix %/,$(addsuffix .sv,$(BLOCKS))),$(CMX_SOURCES))
