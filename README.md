@@ -151,6 +151,7 @@ minutes). The commits after it change only documents and the layout configuratio
 | Vector unit layouts not finished | `cmx_vec_stats` (16 lane blocks placed), `cmx_vec_writer` and `cmx_vec_rowmath` have no completed layout. |
 | Router memory | The detailed routers of `cmx_post` (17.0 GB), `cmx_stage_a` (12.2 GB) and `cmx_pe_array` (10.6 GB) cannot run side by side on a 24 GB host (`syn/README.rst` section 6.5). |
 | `cmx_post` maximum slew | A buffer on the `out_fmt` field copy drives four lane blocks with a slew of 340.8 ps at WC, past the 320 ps limit, and the lane block pins see up to 522 ps, which no check flags. A slew repair margin of 20% did not remove it, and a layout with one field copy per pair of lanes stopped in hold repair at the buffer limit (`syn/README.rst` sections 6.2 and 6.5). |
+| Slew at hardened block pins | The block abstracts set no slew limit, so `make pnr` does not check the slew at a block pin. In `cmx_pe_array` 18 PE block inputs see more than 320 ps at WC (worst 380.5 ps, at a `rst_n`), and in `cmx_post` the lane inputs up to 522 ps, so the block timing there is extrapolated (`syn/README.rst` section 6.2). |
 | Vector lane blocks not laid out again | The lane blocks of `cmx_vec_stats` and `cmx_vec_out` pass on their b43ee31 layouts, under constraints and RTL that are unchanged, and were not timed with the checks of `syn/README.rst` section 4.1. |
 | Paths in no layout run | The wires between units, the read credit gates of `cmx_vec_top` and the tag FIFOs are in no unit run, because neither block top is laid out. `make synth` times the gates and FIFOs without wires (`syn/README.rst` section 3.1). |
 | Gate-level flip-flop models | `make gls` runs behavioural ASAP7 flip-flop models (`dv/gls/asap7_seq.v`), because Verilator 5.052 can pass a value through two vendor UDP flops on one clock edge. `make xcheck` runs the vendor models. |
