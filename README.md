@@ -140,7 +140,7 @@ minutes). The commits after it change only documents and the layout configuratio
 | DIM 8 netlist in `gls_gemm` / vector netlists in `gls_vec` | pass | pass, 3 commands in 409 cycles / 5 commands in 680 cycles, as in the RTL | `make gls` | b43ee31 |
 | DIM 8 and vector netlists from X, control outputs after reset | all known | all known for 64 cycles | `make xcheck` | b43ee31 |
 | Matrix engine unit layouts at DIM 8 under the composing port budgets, WC and BC | routed, no DRC violation, no negative setup or hold slack, and the other layout checks of `syn/README.rst` section 4.1 | 15 of 16 units and blocks pass. `cmx_post` meets setup and hold with no DRC violation but misses the maximum slew check at WC (Known issues). | `make pnr` | per unit, 342fb9e to 96ec8eb, `syn/README.rst` section 6.2 |
-| Vector unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack, and the other layout checks of `syn/README.rst` section 4.1 | `cmx_vec_seq`, `cmx_vec_desc_check`, `cmx_vec_agen` and `cmx_vec_unpack` pass under the composing port budgets, and the two lane blocks pass on their b43ee31 layouts, whose constraints are those of this release and which were not timed with the checks of ports, models, parasitics and design rules. `cmx_vec_out`, `cmx_vec_params` and `cmx_vec_rsp_fifo` failed hold in a first attempt, and three units have no completed layout (Known issues). | `make pnr` | per unit, 815af28, b43ee31 and 6cccddb, `syn/README.rst` section 6.6 |
+| Vector unit layouts, WC and BC | routed, no DRC violation, no negative setup or hold slack, and the other layout checks of `syn/README.rst` section 4.1 | `cmx_vec_seq`, `cmx_vec_desc_check`, `cmx_vec_agen`, `cmx_vec_unpack` and the two lane blocks pass. `cmx_vec_out`, `cmx_vec_params` and `cmx_vec_rsp_fifo` failed hold in a first attempt, and three units have no completed layout (Known issues). | `make pnr` | per unit, 815af28 and 976eb18 (failures b43ee31 and 6cccddb), `syn/README.rst` section 6.6 |
 
 ## Known issues
 
@@ -152,7 +152,6 @@ minutes). The commits after it change only documents and the layout configuratio
 | Router memory | The detailed routers of `cmx_post` (17.0 GB), `cmx_stage_a` (12.2 GB) and `cmx_pe_array` (10.6 GB) cannot run side by side on a 24 GB host (`syn/README.rst` section 6.5). |
 | `cmx_post` maximum slew | A buffer on the `out_fmt` field copy drives four lane blocks with a slew of 340.8 ps at WC, past the 320 ps limit, and the lane block pins see up to 522 ps, which no check flags. A slew repair margin of 20% did not remove it, and a layout with one field copy per pair of lanes stopped in hold repair at the buffer limit (`syn/README.rst` sections 6.2 and 6.5). |
 | Slew at hardened block pins | The block abstracts set no slew limit, so `make pnr` does not check the slew at a block pin. In `cmx_pe_array` 18 PE block inputs see more than 320 ps at WC (worst 380.5 ps, at a `rst_n`), and in `cmx_post` the lane inputs up to 522 ps, so the block timing there is extrapolated (`syn/README.rst` section 6.2). |
-| Vector lane blocks not laid out again | The lane blocks of `cmx_vec_stats` and `cmx_vec_out` pass on their b43ee31 layouts, under constraints and RTL that are unchanged, and were not timed with the checks of `syn/README.rst` section 4.1. |
 | Paths in no layout run | The wires between units, the read credit gates of `cmx_vec_top` and the tag FIFOs are in no unit run, because neither block top is laid out. `make synth` times the gates and FIFOs without wires (`syn/README.rst` section 3.1). |
 | Gate-level flip-flop models | `make gls` runs behavioural ASAP7 flip-flop models (`dv/gls/asap7_seq.v`), because Verilator 5.052 can pass a value through two vendor UDP flops on one clock edge. `make xcheck` runs the vendor models. |
 | Netlist revision not checked | `make gls` and `make xcheck` take whatever netlist the synthesis folder holds, with no check that it was built from the current RTL. |
