@@ -304,8 +304,8 @@ The faults found are listed in the following table.
        a handshake chain through units has a share of the period for each
        unit it passes (Coot-MXE Synthesis and Layout, section 3.1).
      - The unit layouts of ``make pnr`` under these budgets (Coot-MXE
-       Synthesis and Layout, sections 6.2 and 6.6, which also list the
-       units that have not been laid out under them). A trace of the
+       Synthesis and Layout, sections 6.2 and 6.6, with the failed layouts
+       and the miss of ``cmx_post`` in section 6.5). A trace of the
        combinational port paths of every unit with Yosys matches the
        table, and a check of the port connections of both tops finds no
        net whose receivers assume an earlier time than its driver meets.
